@@ -1,7 +1,7 @@
 TOP_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv/tb/wci_tb_apb.sv \
 	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb.sv
 TOP_RTL_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
-TOP_MODEL_SOURCES := dv/model/wci_model.py dv/model/wci_regs.py dv/tests/cases/gen_top.py
+TOP_MODEL_SOURCES := dv/model/wci_model.py dv/model/wci_regs.py $(wildcard dv/tests/cases/*.py)
 TOP_GEN := python3 dv/tests/cases/gen_top.py
 TOP_CHECK := python3 dv/model/check_top.py
 TOP_FLIST_large ?= rtl/wci_large.f

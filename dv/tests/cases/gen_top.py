@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import importlib
 import json
 import os
 import sys
@@ -624,9 +625,20 @@ TESTS = {
 }
 
 
+def find_test(name):
+    if name in TESTS:
+        return TESTS[name]
+    # corner-case and random-configuration tests live in their own files
+    for module_name in ("gen_corner", "gen_random"):
+        module = importlib.import_module(module_name)
+        if name in module.TESTS:
+            return module.TESTS[name]
+    raise KeyError(f"unknown test {name}")
+
+
 def main():
     name, build, out_dir = sys.argv[1:4]
-    body, seed = TESTS[name]
+    body, seed = find_test(name)
     os.makedirs(out_dir, exist_ok=True)
     test = Test(name, build, out_dir, seed)
     body(test)
