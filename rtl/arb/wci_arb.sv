@@ -286,7 +286,30 @@ module wci_arb
 
   // the other ticks, status bits and reserved fields are not used
   logic unused_inputs;
-  assign unused_inputs = ^{tick_i, tree_status_i, cfg_i};
+  assign unused_inputs = ^{
+    tick_i.pdm,
+    tick_i.tdm_bit,
+    tick_i.link_bit,
+    tick_i.sample,
+    tick_i.boundary,
+    tick_i.slot,
+    tick_i.slot_frame,
+    tick_i.commit,
+    tick_i.wake,
+    tick_i.asleep,
+    tick_i.hop,
+    tick_i.frame_id,
+    tree_status_i.error_event,
+    tree_status_i.active_image,
+    tree_status_i.swap_pending,
+    cfg_i.reserved_w2,
+    cfg_i.reserved_w2b,
+    cfg_i.reserved_w2c,
+    cfg_i.reserved_w2d,
+    cfg_i.reserved_w0,
+    cfg_i.reserved_w0b,
+    cfg_i.reserved_w0c
+  };
 
 `ifndef SYNTHESIS
   // dwell of the decision that made the pending switch

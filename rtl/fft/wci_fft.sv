@@ -382,7 +382,27 @@ module wci_fft
       (state_q != FFT_IDLE && !(stream && bin_valid_q && !bin_ready_i));
 
   logic unused_inputs;
-  assign unused_inputs = ^{tick_i, command_i, cfg_i.reserved_w0};
+  assign unused_inputs = ^{
+    tick_i.pdm,
+    tick_i.tdm_bit,
+    tick_i.link_bit,
+    tick_i.sample,
+    tick_i.boundary,
+    tick_i.slot,
+    tick_i.slot_frame,
+    tick_i.commit,
+    tick_i.hop,
+    tick_i.frame_id,
+    command_i.swap_request,
+    command_i.clear_image_error,
+    command_i.clear_lockout,
+    command_i.clear_faults,
+    command_i.clear_compliance,
+    command_i.clear_telemetry,
+    command_i.telemetry_request,
+    command_i.telemetry_electrode,
+    cfg_i.reserved_w0
+  };
 
   `WCI_ASSERT_HANDSHAKE(bin_handshake_a, bin_o.valid, bin_ready_i, bin_o, clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(bin_known_a, bin_o.valid ? bin_o : '0, clk_i, rst_ni)

@@ -387,7 +387,18 @@ module wci_sel_zc
   end
 
   logic unused_bits;
-  assign unused_bits = ^{tick_i, acc_total[ZC_COEF_FRAC-1:0]};
+  assign unused_bits = ^{
+    tick_i.pdm,
+    tick_i.tdm_bit,
+    tick_i.link_bit,
+    tick_i.sample,
+    tick_i.frame_start,
+    tick_i.slot,
+    tick_i.slot_frame,
+    tick_i.hop,
+    tick_i.frame_id,
+    acc_total[ZC_COEF_FRAC-1:0]
+  };
 
   assign zc_valid_o = zc_valid_q;
   assign zc_offset_o = zc_offset_q;

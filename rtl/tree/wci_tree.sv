@@ -316,7 +316,28 @@ module wci_tree
 
   // the plane index and most ticks and commands are not used
   logic unused_inputs;
-  assign unused_inputs = ^{plane_i.plane, tick_i, command_i, cfg_i, req_tree};
+  assign unused_inputs = ^{
+    plane_i.plane,
+    tick_i.pdm,
+    tick_i.tdm_bit,
+    tick_i.link_bit,
+    tick_i.sample,
+    tick_i.slot,
+    tick_i.slot_frame,
+    tick_i.commit,
+    tick_i.wake,
+    tick_i.asleep,
+    tick_i.hop,
+    tick_i.frame_id,
+    command_i.clear_lockout,
+    command_i.clear_overflow,
+    command_i.clear_faults,
+    command_i.clear_compliance,
+    command_i.clear_telemetry,
+    command_i.telemetry_request,
+    command_i.telemetry_electrode,
+    cfg_i.reserved_w0
+  };
 
   `WCI_ASSERT_HANDSHAKE(vote_handshake_a, vote_o.valid, vote_ready_i, vote_o, clk_i, rst_ni)
 `ifndef SYNTHESIS
