@@ -19,7 +19,15 @@ TESTS :=
 .PHONY: all lint elab test $(TESTS)
 all: lint elab test
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: lint-format $(addprefix lint-,$(BUILDS))
+
+# every rtl file must already be in verible's format
+.PHONY: lint-format
+lint-format:
+	@status=0; for file in $(wildcard rtl/*/*.sv rtl/*/*.svh); do \
+	  verible-verilog-format --verify $$file > /dev/null 2>&1 || { echo "not formatted: $$file"; status=1; }; \
+	done; exit $$status
+
 lint-%:
 	verilator --lint-only -Wall --top-module wci_top -f rtl/wci_$*.f $(MACRO_MODELS) syn/lint_waivers.vlt
 	slang --std=latest -q --top wci_top -f rtl/wci_$*.f $(MACRO_MODELS)
