@@ -96,7 +96,12 @@ Rows and results
 
 The first draw took 22 rows over wci_fft, wci_env, wci_feat, wci_pdm, wci_fe, wci_sel, wci_map,
 wci_stim and wci_link. The second draw took 8 rows over wci_tree, wci_arb and wci_ctl once their unit
-tests passed. All 30 rows build, and 15 of them are control rows. ``make mutants`` took 589 s of wall
+tests passed.
+
+Neither of these two draws was committed before its first run. The first mutant runs began 86 s before
+the table of the first draw was committed, and the rows of the second draw were run before their
+commit. The table was not changed between its writing and its commit in either case. Every later draw
+is committed before any of its rows is run. All 30 rows build, and 15 of them are control rows. ``make mutants`` took 589 s of wall
 time for the 30 rows, their twelve unmutated tests and the two waiver proofs, with six jobs on an
 eight-core machine that other builds were also using.
 
