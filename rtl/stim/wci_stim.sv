@@ -458,7 +458,11 @@ module wci_stim
   assign unused_inputs = ^{electrode_fault_i, tick_i.pdm, tick_i.tdm_bit, tick_i.sample,
                            tick_i.boundary, tick_i.frame_start, tick_i.slot_frame, tick_i.wake,
                            tick_i.asleep, strategy_i.previous, strategy_i.fading,
-                           strategy_i.blend, command_i, cfg_i.reserved_w0, cfg_i.reserved_w0b,
+                           strategy_i.blend, command_i.swap_request, command_i.clear_image_error,
+                           command_i.clear_overflow, command_i.clear_faults,
+                           command_i.clear_compliance, command_i.clear_telemetry,
+                           command_i.telemetry_request, command_i.telemetry_electrode,
+                           cfg_i.reserved_w0, cfg_i.reserved_w0b,
                            cfg_i.reserved_w1, cfg_req_i.wdata[31:16]};
 
   // handshakes
