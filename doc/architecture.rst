@@ -198,5 +198,7 @@ Design rules
 Every multiply goes through ``wci_mul``, two pipeline stages with registered operands that load only with
 a valid input, so the array does not toggle while idle. There is no divide operator and no loop that
 searches a RAM. Clock gates, RAMs, synchronizers and the reset synchronizer are wrappers in ``rtl/lib``.
+The half-bands of wci_pdm and the pre-emphasis filter of wci_fe need no multiplier. They share one
+distributed-arithmetic evaluator, ``wci_da_filter`` in ``rtl/lib``, which takes its tables as parameters.
 Every module uses the assertion macros of ``wci_assert.svh``. Control state is reset. Datapath registers
 are not.

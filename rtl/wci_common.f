@@ -6,6 +6,7 @@ rtl/lib/wci_sync.sv
 rtl/lib/wci_reset_sync.sv
 rtl/lib/wci_mul.sv
 rtl/lib/wci_ram_1p.sv
+rtl/lib/wci_da_filter.sv
 rtl/ctl/wci_ctl_timebase.sv
 rtl/ctl/wci_ctl_config.sv
 rtl/ctl/wci_ctl_regs.sv

@@ -8,7 +8,9 @@ dual-time-constant AGC. A wake detector compares the magnitude of every sample
 ahead of the AGC with a threshold. All steps run in a short serial schedule
 after the set arrives, with one shared wci_mul (22 x 18 bits). The
 pre-emphasis filter is evaluated by distributed arithmetic from a constant
-table, like the half-bands of wci_pdm, so it needs no multiplier.
+table, so it needs no multiplier. ``wci_fe_preemph`` holds the sample line and
+leaves the evaluation to ``wci_da_filter``, the same evaluator as in the
+half-bands of wci_pdm.
 
 Ports
 -----

@@ -9,7 +9,10 @@ half-bands are evaluated by distributed arithmetic as described in "New
 realisation technique of high-speed discrete Fourier transform described by
 distributed arithmetic" (Siu and Chen), sections 2 and 3: the symmetric taps
 are pre-added, and the sum of products is built bit-serially from a constant
-table of partial sums, so no multiplier is used. The mixer then scales each
+table of partial sums, so no multiplier is used. Each half-band
+(``wci_pdm_halfband``) keeps its own delay line and passes it, with its tap
+count and tables, to the evaluator ``wci_da_filter``, which wci_fe uses for
+its pre-emphasis filter as well. The mixer then scales each
 microphone by its gain trim and the accessory by the accessory gain, through
 one shared wci_mul. The chains of both microphones run in lockstep.
 

@@ -116,7 +116,8 @@ module wci_fe
   end else begin : g_omni
     // the small build has one microphone and always works as omni
     logic unused_beam;
-    assign unused_beam = ^{cfg_i.beam_mode, cfg_i.beam_delay, cfg_i.nlms_shift, strategy_i, back_q};
+    assign unused_beam = ^{cfg_i.beam_mode, cfg_i.beam_delay, cfg_i.nlms_shift, strategy_i.active,
+                           back_q};
     assign beam = MulAWidth'(front_q);
     assign beam_mul_valid = 1'b0;
     assign beam_mul_a = '0;

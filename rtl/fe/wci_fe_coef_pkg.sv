@@ -3,30 +3,27 @@ package wci_fe_coef_pkg;
 
   // coefficients -6914, -4774, -3440, 56437
   localparam int unsigned PREEMPH_TAPS = 7;
-  localparam int unsigned PREEMPH_PAIRS = 3;
   localparam int unsigned PREEMPH_SHIFT = 16;
   localparam int unsigned PREEMPH_ENTRY_W = 19;
-
-  function automatic logic signed [PREEMPH_ENTRY_W-1:0] preemph_entry(input logic [3:0] addr);
-    unique case (addr)
-      4'd0: preemph_entry = 19'sd0;
-      4'd1: preemph_entry = -19'sd6914;
-      4'd2: preemph_entry = -19'sd4774;
-      4'd3: preemph_entry = -19'sd11688;
-      4'd4: preemph_entry = -19'sd3440;
-      4'd5: preemph_entry = -19'sd10354;
-      4'd6: preemph_entry = -19'sd8214;
-      4'd7: preemph_entry = -19'sd15128;
-      4'd8: preemph_entry = 19'sd56437;
-      4'd9: preemph_entry = 19'sd49523;
-      4'd10: preemph_entry = 19'sd51663;
-      4'd11: preemph_entry = 19'sd44749;
-      4'd12: preemph_entry = 19'sd52997;
-      4'd13: preemph_entry = 19'sd46083;
-      4'd14: preemph_entry = 19'sd48223;
-      4'd15: preemph_entry = 19'sd41309;
-      default: preemph_entry = '0;
-    endcase
-  endfunction
+  localparam int unsigned PREEMPH_BLOCK_BITS = 4;
+  localparam int unsigned PREEMPH_TABLE_SIZE = 16;
+  localparam logic signed [PREEMPH_ENTRY_W-1:0] PREEMPH_TABLE[PREEMPH_TABLE_SIZE] = '{
+      19'sd0,
+      -19'sd6914,
+      -19'sd4774,
+      -19'sd11688,
+      -19'sd3440,
+      -19'sd10354,
+      -19'sd8214,
+      -19'sd15128,
+      19'sd56437,
+      19'sd49523,
+      19'sd51663,
+      19'sd44749,
+      19'sd52997,
+      19'sd46083,
+      19'sd48223,
+      19'sd41309
+  };
 
 endpackage

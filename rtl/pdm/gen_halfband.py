@@ -21,12 +21,11 @@ STAGES = {
     "hb2": dict(taps=23, passband=5500.0, rate=32000.0, gain=0.25, shift=19),
 }
 
-PAIR_W = 24
 ENTRY_W = 20
 ACC_W = 42
 
-# address blocks: hb2 has seven DA inputs and is split into 4 + 3 bits
-BLOCKS = {"hb1": [(0, 4)], "hb2": [(0, 4), (4, 7)]}
+# the evaluator adds one table per group of BLOCK_BITS address bits
+BLOCK_BITS = 4
 
 
 def halfband(taps, passband, rate):
@@ -51,10 +50,13 @@ def coefficients(name):
     return ints
 
 
-def block_table(ints, low, high):
+def da_table(ints):
+    """Partial sums of each address block in turn, the last block as wide as its inputs."""
     table = []
-    for addr in range(1 << (high - low)):
-        table.append(sum(c for bit, c in enumerate(ints[low:high]) if addr >> bit & 1))
+    for low in range(0, len(ints), BLOCK_BITS):
+        block = ints[low:low + BLOCK_BITS]
+        for addr in range(1 << len(block)):
+            table.append(sum(c for bit, c in enumerate(block) if addr >> bit & 1))
     return table
 
 
@@ -65,38 +67,28 @@ def emit(path):
         "",
         f"  localparam int unsigned CIC_ORDER = {CIC_ORDER};",
         f"  localparam int unsigned CIC_RATIO = {CIC_RATIO};",
-        f"  localparam int unsigned HB_PAIR_W = {PAIR_W};",
         f"  localparam int unsigned HB_ENTRY_W = {ENTRY_W};",
         f"  localparam int unsigned HB_ACC_W = {ACC_W};",
+        f"  localparam int unsigned HB_BLOCK_BITS = {BLOCK_BITS};",
     ]
     for name, stage in STAGES.items():
         upper = name.upper()
         ints = coefficients(name)
+        table = da_table(ints)
+        assert all(-(1 << (ENTRY_W - 1)) <= t < (1 << (ENTRY_W - 1)) for t in table)
         lines += [
             "",
             f"  // {name}: coefficients {', '.join(str(c) for c in ints)}",
             f"  localparam int unsigned {upper}_TAPS = {stage['taps']};",
-            f"  localparam int unsigned {upper}_PAIRS = {len(ints) - 1};",
             f"  localparam int unsigned {upper}_SHIFT = {stage['shift']};",
+            f"  localparam int unsigned {upper}_TABLE_SIZE = {len(table)};",
+            f"  localparam logic signed [HB_ENTRY_W-1:0] {upper}_TABLE[{upper}_TABLE_SIZE] = '{{",
         ]
-        for index, (low, high) in enumerate(BLOCKS[name]):
-            table = block_table(ints, low, high)
-            assert all(-(1 << (ENTRY_W - 1)) <= t < (1 << (ENTRY_W - 1)) for t in table)
-            bits = high - low
-            lines += [
-                "",
-                f"  function automatic logic signed [HB_ENTRY_W-1:0] {name}_block{index}("
-                f"input logic [{bits - 1}:0] addr);",
-                "    unique case (addr)",
-            ]
-            for addr, value in enumerate(table):
-                sign = "-" if value < 0 else ""
-                lines.append(f"      {bits}'d{addr}: {name}_block{index} = {sign}{ENTRY_W}'sd{abs(value)};")
-            lines += [
-                f"      default: {name}_block{index} = '0;",
-                "    endcase",
-                "  endfunction",
-            ]
+        for index, value in enumerate(table):
+            sign = "-" if value < 0 else ""
+            comma = "," if index < len(table) - 1 else ""
+            lines.append(f"      {sign}{ENTRY_W}'sd{abs(value)}{comma}")
+        lines.append("  };")
     lines += ["", "endpackage", ""]
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines))

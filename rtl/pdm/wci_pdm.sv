@@ -153,9 +153,12 @@ module wci_pdm
     );
 
     wci_pdm_halfband #(
-        .STAGE(1),
-        .IN_W (CicW),
-        .OUT_W(CicW)
+        .TAPS      (HB1_TAPS),
+        .SHIFT     (HB1_SHIFT),
+        .TABLE_SIZE(HB1_TABLE_SIZE),
+        .TABLE     (HB1_TABLE),
+        .IN_W      (CicW),
+        .OUT_W     (CicW)
     ) u_hb1 (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -167,9 +170,12 @@ module wci_pdm
     );
 
     wci_pdm_halfband #(
-        .STAGE(2),
-        .IN_W (CicW),
-        .OUT_W(SAMPLE_W)
+        .TAPS      (HB2_TAPS),
+        .SHIFT     (HB2_SHIFT),
+        .TABLE_SIZE(HB2_TABLE_SIZE),
+        .TABLE     (HB2_TABLE),
+        .IN_W      (CicW),
+        .OUT_W     (SAMPLE_W)
     ) u_hb2 (
         .clk_i   (clk_i),
         .rst_ni  (rst_ni),
@@ -220,7 +226,8 @@ module wci_pdm
   end else begin : g_no_tdm
     // the small build has no accessory input
     logic unused_tdm;
-    assign unused_tdm   = ^{tdm_data_i, cfg_i.tdm_slot, cfg_i.accessory_enable};
+    assign unused_tdm   = ^{tdm_data_i, tick_i.tdm_bit, cfg_i.tdm_slot, cfg_i.accessory_enable,
+                            cfg_i.accessory_gain};
     assign accessory_in = '0;
     assign accessory_on = 1'b0;
   end
@@ -295,7 +302,10 @@ module wci_pdm
 
   // unused tick fields and the second gain in a one-microphone build
   logic unused_inputs;
-  assign unused_inputs = ^{tick_i, mic_gain[1], cfg_i.reserved_w1, product_valid};
+  assign unused_inputs = ^{tick_i.link_bit, tick_i.sample, tick_i.boundary, tick_i.frame_start,
+                           tick_i.slot, tick_i.slot_frame, tick_i.commit, tick_i.wake,
+                           tick_i.asleep, tick_i.hop, tick_i.frame_id, mic_gain[1],
+                           cfg_i.reserved_w1, product_valid};
 
   `WCI_ASSERT(trigger_when_idle_a, !trigger || state_q == PDM_IDLE, clk_i, rst_ni)
   `WCI_ASSERT(lanes_in_step_a, &hb2_valid == |hb2_valid && &hb1_valid == |hb1_valid, clk_i, rst_ni)

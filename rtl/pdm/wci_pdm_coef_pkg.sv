@@ -3,76 +3,62 @@ package wci_pdm_coef_pkg;
 
   localparam int unsigned CIC_ORDER = 5;
   localparam int unsigned CIC_RATIO = 20;
-  localparam int unsigned HB_PAIR_W = 24;
   localparam int unsigned HB_ENTRY_W = 20;
   localparam int unsigned HB_ACC_W = 42;
+  localparam int unsigned HB_BLOCK_BITS = 4;
 
   // hb1: coefficients 51481, -10323, 1848, 85899
   localparam int unsigned HB1_TAPS = 11;
-  localparam int unsigned HB1_PAIRS = 3;
   localparam int unsigned HB1_SHIFT = 18;
-
-  function automatic logic signed [HB_ENTRY_W-1:0] hb1_block0(input logic [3:0] addr);
-    unique case (addr)
-      4'd0: hb1_block0 = 20'sd0;
-      4'd1: hb1_block0 = 20'sd51481;
-      4'd2: hb1_block0 = -20'sd10323;
-      4'd3: hb1_block0 = 20'sd41158;
-      4'd4: hb1_block0 = 20'sd1848;
-      4'd5: hb1_block0 = 20'sd53329;
-      4'd6: hb1_block0 = -20'sd8475;
-      4'd7: hb1_block0 = 20'sd43006;
-      4'd8: hb1_block0 = 20'sd85899;
-      4'd9: hb1_block0 = 20'sd137380;
-      4'd10: hb1_block0 = 20'sd75576;
-      4'd11: hb1_block0 = 20'sd127057;
-      4'd12: hb1_block0 = 20'sd87747;
-      4'd13: hb1_block0 = 20'sd139228;
-      4'd14: hb1_block0 = 20'sd77424;
-      4'd15: hb1_block0 = 20'sd128905;
-      default: hb1_block0 = '0;
-    endcase
-  endfunction
+  localparam int unsigned HB1_TABLE_SIZE = 16;
+  localparam logic signed [HB_ENTRY_W-1:0] HB1_TABLE[HB1_TABLE_SIZE] = '{
+      20'sd0,
+      20'sd51481,
+      -20'sd10323,
+      20'sd41158,
+      20'sd1848,
+      20'sd53329,
+      -20'sd8475,
+      20'sd43006,
+      20'sd85899,
+      20'sd137380,
+      20'sd75576,
+      20'sd127057,
+      20'sd87747,
+      20'sd139228,
+      20'sd77424,
+      20'sd128905
+  };
 
   // hb2: coefficients 40990, -11837, 5274, -2335, 886, -243, 65536
   localparam int unsigned HB2_TAPS = 23;
-  localparam int unsigned HB2_PAIRS = 6;
   localparam int unsigned HB2_SHIFT = 19;
-
-  function automatic logic signed [HB_ENTRY_W-1:0] hb2_block0(input logic [3:0] addr);
-    unique case (addr)
-      4'd0: hb2_block0 = 20'sd0;
-      4'd1: hb2_block0 = 20'sd40990;
-      4'd2: hb2_block0 = -20'sd11837;
-      4'd3: hb2_block0 = 20'sd29153;
-      4'd4: hb2_block0 = 20'sd5274;
-      4'd5: hb2_block0 = 20'sd46264;
-      4'd6: hb2_block0 = -20'sd6563;
-      4'd7: hb2_block0 = 20'sd34427;
-      4'd8: hb2_block0 = -20'sd2335;
-      4'd9: hb2_block0 = 20'sd38655;
-      4'd10: hb2_block0 = -20'sd14172;
-      4'd11: hb2_block0 = 20'sd26818;
-      4'd12: hb2_block0 = 20'sd2939;
-      4'd13: hb2_block0 = 20'sd43929;
-      4'd14: hb2_block0 = -20'sd8898;
-      4'd15: hb2_block0 = 20'sd32092;
-      default: hb2_block0 = '0;
-    endcase
-  endfunction
-
-  function automatic logic signed [HB_ENTRY_W-1:0] hb2_block1(input logic [2:0] addr);
-    unique case (addr)
-      3'd0: hb2_block1 = 20'sd0;
-      3'd1: hb2_block1 = 20'sd886;
-      3'd2: hb2_block1 = -20'sd243;
-      3'd3: hb2_block1 = 20'sd643;
-      3'd4: hb2_block1 = 20'sd65536;
-      3'd5: hb2_block1 = 20'sd66422;
-      3'd6: hb2_block1 = 20'sd65293;
-      3'd7: hb2_block1 = 20'sd66179;
-      default: hb2_block1 = '0;
-    endcase
-  endfunction
+  localparam int unsigned HB2_TABLE_SIZE = 24;
+  localparam logic signed [HB_ENTRY_W-1:0] HB2_TABLE[HB2_TABLE_SIZE] = '{
+      20'sd0,
+      20'sd40990,
+      -20'sd11837,
+      20'sd29153,
+      20'sd5274,
+      20'sd46264,
+      -20'sd6563,
+      20'sd34427,
+      -20'sd2335,
+      20'sd38655,
+      -20'sd14172,
+      20'sd26818,
+      20'sd2939,
+      20'sd43929,
+      -20'sd8898,
+      20'sd32092,
+      20'sd0,
+      20'sd886,
+      -20'sd243,
+      20'sd643,
+      20'sd65536,
+      20'sd66422,
+      20'sd65293,
+      20'sd66179
+  };
 
 endpackage

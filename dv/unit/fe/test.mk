@@ -1,8 +1,8 @@
 TESTS += test-fe
 
-FE_UNIT_FILES := rtl/lib/wci_clock_gate.sv rtl/lib/wci_mul.sv rtl/fe/wci_fe_coef_pkg.sv \
-	rtl/fe/wci_fe_beam.sv rtl/fe/wci_fe_preemph.sv rtl/fe/wci_fe_agc.sv rtl/fe/wci_fe.sv \
-	dv/unit/fe/tb_fe.sv
+FE_UNIT_FILES := rtl/lib/wci_clock_gate.sv rtl/lib/wci_mul.sv rtl/lib/wci_da_filter.sv \
+	rtl/fe/wci_fe_coef_pkg.sv rtl/fe/wci_fe_beam.sv rtl/fe/wci_fe_preemph.sv rtl/fe/wci_fe_agc.sv \
+	rtl/fe/wci_fe.sv dv/unit/fe/tb_fe.sv
 
 # one run per build in parallel, the small build has no beamformer
 test-fe:

@@ -1,7 +1,8 @@
 TESTS += test-pdm
 
-PDM_UNIT_FILES := rtl/lib/wci_clock_gate.sv rtl/lib/wci_mul.sv rtl/pdm/wci_pdm_coef_pkg.sv \
-	rtl/pdm/wci_pdm_cic.sv rtl/pdm/wci_pdm_halfband.sv rtl/pdm/wci_pdm.sv dv/unit/pdm/tb_pdm.sv
+PDM_UNIT_FILES := rtl/lib/wci_clock_gate.sv rtl/lib/wci_mul.sv rtl/lib/wci_da_filter.sv \
+	rtl/pdm/wci_pdm_coef_pkg.sv rtl/pdm/wci_pdm_cic.sv rtl/pdm/wci_pdm_halfband.sv rtl/pdm/wci_pdm.sv \
+	dv/unit/pdm/tb_pdm.sv
 
 # one run per build in parallel: two microphones with accessory, one microphone without
 test-pdm:
