@@ -160,20 +160,90 @@ the same order, with ``last`` copied.
 
 An input record with present 0 gives a record with present 0.
 
-The registers, the strategy and the electrode map are read in the cycle in
-which the input record transfers, the curves and the T and C table in the
-following cycles. A commit must therefore not fall between the transfer of a
-record and its output, which the frame timing ensures. Records are mapped one
-at a time on one multiplier. With ``map_ready_i`` high, the next input record
-is accepted 8 cycles after a record that gives a pulse, 12 during a crossfade,
-and 1 or 2 cycles after a record without a pulse. ``sel_ready_o`` is high while
-the unit waits for a record or loads a result into an empty output register. It
-is low during reset and in the first cycle after it. ``map_o`` is registered and
-follows the valid/ready rule.
+Timing
+------
+
+The registers, the strategy and the electrode map are read in the cycle in which
+the input record transfers, the curves and the T and C table in the following
+cycles. A commit must therefore not fall between the transfer of a record and
+its output, which the frame timing ensures.
+
+A transferred record waits in an intake register until it can enter the product
+pipeline. Every product of a record is issued to the multiplier in a fixed cycle
+after the record enters, and its result is available two cycles after issue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after entry
+     - Without a crossfade
+     - During a crossfade
+   * - 0
+     -
+     - curve(P_a)
+   * - 1
+     -
+     - curve(P_p)
+   * - 2
+     - curve(P_a)
+     -
+   * - 3
+     - R = D * v
+     - R = D * v
+   * - 4
+     -
+     - blend
+   * - 7
+     - code
+     - code
+
+A record that gives a pulse enters when all of its issue cycles are free, when
+at least 3 cycles (5 if it has a crossfade) have passed since the previous
+record with a pulse entered, and when the result buffer has a free place. A
+record without a pulse needs a free place only. The result buffer holds 4
+records in input order, each from its entry until it moves to ``map_o``.
+``sel_ready_o`` is high while the intake register is empty or its record enters
+in that cycle, so it depends on no input of the same cycle. It is low during
+reset and in the first cycle after it. ``map_o`` is registered and follows the
+valid/ready rule. A low ``map_ready_i`` stops the intake once the result buffer
+is full and never drops or reorders a record.
+
+With ``map_ready_i`` high and records offered back to back, the unit reaches the
+following rates. The records of one frame share one strategy, so the multiplier
+then issues a product in every cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Products
+     - Cycles per record
+     - Transfer to ``map_o`` valid, idle unit
+   * - Pulse, no crossfade
+     - 3
+     - 3
+     - 12
+   * - Pulse, crossfade
+     - 5
+     - 5
+     - 12
+   * - No pulse
+     - 0
+     - 1
+     - 3
+
+Where the strategy changes between two records with a pulse, their issue cycles
+would meet at the shortest spacing. A record with a crossfade then enters at
+least 5 cycles after one without, and a record without a crossfade at least 6
+cycles after one with. The unit has one multiplier, which is busy in every cycle
+of a frame of pulses. A second one could only shorten the interval below the
+product count, and the frame is ready well before its slot without it.
 
 Clocking
 --------
 
-``busy_o`` is high while a record is accepted, computed or waiting to be taken,
-during a table access, at a commit that follows a table write, and in the first
-cycle after reset. Otherwise the unit gets no clock edge.
+``busy_o`` is high in the first cycle after reset, while a record is offered on
+``sel_i`` or is in the intake register or the product pipeline, while a finished
+record waits and ``map_o`` is empty, while ``map_o`` is taken, during a table
+access and at a commit that follows a table write. Otherwise the unit gets no
+clock edge.

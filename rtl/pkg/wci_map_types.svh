@@ -30,17 +30,6 @@ localparam int unsigned MAGNITUDE_W = 16;
 localparam logic [CFG_ADDR_W-1:0] MAP_LIMIT_BASE = 12'h100;
 localparam logic [CFG_ADDR_W-1:0] MAP_ELECTRODE_BASE = 12'h140;
 
-typedef enum logic [2:0] {
-  MAP_IDLE     = 3'd0,
-  MAP_ACTIVE   = 3'd1,
-  MAP_RANGE    = 3'd2,
-  MAP_PREVIOUS = 3'd3,
-  MAP_WAIT     = 3'd4,
-  MAP_BLEND    = 3'd5,
-  MAP_FINAL    = 3'd6,
-  MAP_OUTPUT   = 3'd7
-} wci_map_state_e;
-
 // operation carried alongside each product
 typedef enum logic [2:0] {
   MAP_OP_ACTIVE   = 3'd0,
@@ -49,9 +38,3 @@ typedef enum logic [2:0] {
   MAP_OP_BLEND    = 3'd3,
   MAP_OP_FINAL    = 3'd4
 } wci_map_op_e;
-
-typedef enum logic [1:0] {
-  MAP_PHASE_LOOKUP = 2'd0,
-  MAP_PHASE_BLEND  = 2'd1,
-  MAP_PHASE_FINAL  = 2'd2
-} wci_map_phase_e;

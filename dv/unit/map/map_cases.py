@@ -183,11 +183,33 @@ class Bench:
         self.out.add("write_commit", addr, f"{data:x}", int(error))
         self.check_mask()
 
-    def frame(self, records):
+    def frame(self, records, gap=None, ready=None):
         expected = [self.model.record(r, self.cfg, self.strategy) for r in records]
-        gap = int(self.rng.choice([0, 40, 80]))
-        ready = int(self.rng.choice([100, 50, 15]))
+        if gap is None:
+            gap = int(self.rng.choice([0, 40, 80]))
+            ready = int(self.rng.choice([100, 50, 15]))
         self.out.add("frame", len(records), len(expected), gap, ready)
+        for record in records:
+            self.out.add("in", *record)
+        for record in expected:
+            self.out.add("out", *record)
+        self.out.frames += 1
+
+    def mixed_frame(self, records, strategies, gap, ready):
+        """Records that each carry their own strategy, with and without a crossfade."""
+        expected = [self.model.record(r, self.cfg, s) for r, s in zip(records, strategies)]
+        self.out.add("mixed_frame", len(records), len(expected), gap, ready)
+        for record, strategy in zip(records, strategies):
+            self.out.add("in", *record, *strategy)
+        for record in expected:
+            self.out.add("out", *record)
+        self.out.frames += 1
+
+    def timed_frame(self, records, interval, latency):
+        """Records of one kind offered back to back into an idle unit, ready held high."""
+        expected = [self.model.record(r, self.cfg, self.strategy) for r in records]
+        assert len({result[0] for result in expected}) == 1
+        self.out.add("timed_frame", len(records), interval, latency)
         for record in records:
             self.out.add("in", *record)
         for record in expected:
@@ -306,6 +328,40 @@ def main():
                     break
         records[-1] = records[-1][:5] + (1,)
         bench.frame(records)
+
+    # back to back under random backpressure, with and without a crossfade, on a generator of
+    # their own so that the cases after them stay as they were
+    stream = np.random.default_rng(args.seed + 1000)
+    for frame in range(8):
+        bench.set_strategy(int(stream.integers(0, 8)), int(stream.integers(0, 8)), frame % 2,
+                           int(stream.integers(0, 300)))
+        records = [(1, c, int(stream.integers(1300, 4096)), 0, 0, 0) for c in usable]
+        records[-1] = records[-1][:5] + (1,)
+        bench.frame(records, 0, int(stream.choice([70, 40, 20])))
+
+    # strategy changed from record to record, records without a pulse in between
+    for frame in range(10):
+        records, strategies = [], []
+        for position in range(int(stream.integers(6, 30))):
+            channel = int(stream.integers(0, channels))
+            present = int(stream.random() > 0.1)
+            level = int(stream.integers(1000, 4096))
+            records.append((present, channel, level, 0, 0, 0))
+            strategies.append((int(stream.integers(0, 8)), int(stream.integers(0, 8)),
+                               int(stream.random() < 0.5), int(stream.integers(0, 320))))
+        records[-1] = records[-1][:5] + (1,)
+        bench.mixed_frame(records, strategies, int(stream.choice([0, 0, 30])),
+                          int(stream.choice([100, 60, 25])))
+
+    # rate and latency of the specification: 3 and 5 cycles a pulse, 12 through the unit, and a
+    # record without a pulse every cycle, 3 through the unit
+    for fading, interval in ((0, 3), (1, 5)):
+        bench.set_strategy(2, 5, fading, 100)
+        records = [(1, c, 2000 + 37 * c, 0, 0, 0) for c in usable]
+        records[-1] = records[-1][:5] + (1,)
+        bench.timed_frame(records, interval, 12)
+    records = [(0, c, 2000, 0, 0, int(c == channels - 1)) for c in range(channels)]
+    bench.timed_frame(records, 1, 3)
 
     # commit of new tables, with an electrode number outside the array
     bench.set_strategy(1, 0, 0, 0)

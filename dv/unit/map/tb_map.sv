@@ -151,19 +151,33 @@ module tb_map;
   endtask
 
   // one frame: records in with random gaps, records out with random ready
+  // with mixed set, every input record carries its own strategy, driven while it is offered
   task automatic run_frame(input int fd, input int in_count, input int out_count,
-                           input int gap_percent, input int ready_percent);
+                           input int gap_percent, input int ready_percent, input bit mixed = 1'b0,
+                           input int interval = 0, input int latency = 0);
     wci_sel_rec_t in_records[MaxRecords];
+    wci_strategy_t in_strategy[MaxRecords];
     wci_map_rec_t expected[MaxRecords];
+    int take_cycle[MaxRecords];
+    int out_cycle[MaxRecords];
     int in_index = 0;
     int out_index = 0;
     logic in_fire = 1'b0;
     int code;
     int present, channel, level, electrode, value, zc_valid, zc_offset, last;
+    int active, previous, fading, blend;
     string word;
     for (int i = 0; i < in_count; i++) begin
       code = $fscanf(fd, "%s %d %d %d %d %d %d", word, present, channel, level, zc_valid, zc_offset,
                      last);
+      in_strategy[i] = strategy;
+      if (mixed) begin
+        code = $fscanf(fd, "%d %d %d %d", active, previous, fading, blend);
+        in_strategy[i].active = STRATEGY_W'(active);
+        in_strategy[i].previous = STRATEGY_W'(previous);
+        in_strategy[i].fading = fading[0];
+        in_strategy[i].blend = BLEND_W'(blend);
+      end
       in_records[i] = '0;
       in_records[i].valid = 1'b1;
       in_records[i].present = present[0];
@@ -205,17 +219,24 @@ module tb_map;
         sel_rec = '0;
       end
       if (!sel_rec.valid && in_index < in_count && $urandom_range(99) >= gap_percent) begin
-        sel_rec = in_records[in_index];
+        sel_rec  = in_records[in_index];
+        strategy = in_strategy[in_index];
       end
       map_ready = $urandom_range(99) < ready_percent;
       #1;
       in_fire = sel_rec.valid && sel_ready;
+      if (in_fire) begin
+        take_cycle[in_index] = cycles;
+      end
       if (in_fire && $test$plusargs("trace")) begin
         $display("%0d: take ch%0d present %0d fading %0d", cycles, sel_rec.channel,
                  sel_rec.present, strategy.fading);
       end
       if (map_rec.valid && map_ready) begin
         checked++;
+        if (out_index < out_count) begin
+          out_cycle[out_index] = cycles;
+        end
         if (out_index >= out_count) begin
           errors++;
           $display("%0d: extra record channel %0d", cycles, map_rec.channel);
@@ -239,6 +260,26 @@ module tb_map;
     if (map_rec.valid) begin
       errors++;
       $display("%0d: record after the last one", cycles);
+    end
+
+    // rate and latency, for frames offered back to back into an idle unit with ready held high
+    if (latency > 0) begin
+      checked++;
+      if (out_cycle[0] - take_cycle[0] != latency) begin
+        errors++;
+        $display("%0d: first record out %0d cycles after its transfer, expected %0d", cycles,
+                 out_cycle[0] - take_cycle[0], latency);
+      end
+    end
+    if (interval > 0) begin
+      for (int i = 1; i < out_count; i++) begin
+        checked++;
+        if (out_cycle[i] - out_cycle[i-1] != interval) begin
+          errors++;
+          $display("%0d: record %0d out %0d cycles after the previous one, expected %0d", cycles, i,
+                   out_cycle[i] - out_cycle[i-1], interval);
+        end
+      end
     end
   endtask
 
@@ -388,6 +429,14 @@ module tb_map;
         "frame": begin
           code = $fscanf(fd, "%d %d %d %d", a, b, c, d);
           run_frame(fd, a, b, c, d);
+        end
+        "mixed_frame": begin
+          code = $fscanf(fd, "%d %d %d %d", a, b, c, d);
+          run_frame(fd, a, b, c, d, 1'b1);
+        end
+        "timed_frame": begin
+          code = $fscanf(fd, "%d %d %d", a, b, c);
+          run_frame(fd, a, a, 0, 100, 1'b0, b, c);
         end
         default:  $fatal(1, "unknown command %s", word);
       endcase
