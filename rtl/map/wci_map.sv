@@ -114,7 +114,6 @@ module wci_map
   magnitude_t previous_magnitude_q;
   logic signed [RangeW-1:0] range_q;
   logic [CODE_W-1:0] threshold_q;
-  logic operand_overlap;
 
   // curve read
   logic [StrategyIndexW-1:0] read_strategy;
@@ -144,7 +143,6 @@ module wci_map
   logic signed [ProductW-1:0] product_rounded;
   magnitude_t landing_value;
   logic final_landing;
-  logic code_overflow;
 
   // result ring and output
   wci_map_rec_t [RingDepth-1:0] entry_q;
@@ -475,12 +473,6 @@ module wci_map
 
   assign map_o = out_q;
 
-  assign operand_overlap = pulse_dispatch && (stage_valid_q[PlainActiveStage:1] != '0 ||
-      (fading_q && stage_valid_q[BlendStage:RangeStage] != '0) ||
-      (stage_valid_q[BlendStage:RangeStage] & stage_fading_q[BlendStage:RangeStage]) != '0);
-  assign code_overflow = final_landing &&
-      (product_rounded > ProductW'(255) || product_rounded < -ProductW'(255));
-
   logic unused_bits;
   assign unused_bits = ^{
     tick_i.pdm,
@@ -509,14 +501,27 @@ module wci_map
   `WCI_ASSERT_KNOWN(map_valid_known_a, {map_o.valid, sel_ready_o, busy_o, channel_mask_o}, clk_i,
                     rst_ni)
   `WCI_ASSERT(channel_in_range_a, !take || 32'(sel_i.channel) < CHANNEL_COUNT, clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(code_overflow_a, code_overflow, clk_i, rst_ni)
   `WCI_ASSERT(one_product_per_slot_a, $onehot0(issue_request), clk_i, rst_ni)
   `WCI_ASSERT(slots_reserved_a, reserved_q[0] == |issue_request[5:1], clk_i, rst_ni)
   `WCI_ASSERT(final_in_order_a, final_landing == stage_valid_q[LastStage], clk_i, rst_ni)
   `WCI_ASSERT_NEVER(final_twice_a, final_landing && done_q[stage_tag_q[LastStage]], clk_i, rst_ni)
   `WCI_ASSERT(ring_count_a, count_q <= (TagW + 1)'(RingDepth), clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(operand_overlap_a, operand_overlap, clk_i, rst_ni)
   `WCI_ASSERT(schedule_idle_a, stage_valid_q != '0 || (reserved_q == '0 && spacing_q == '0), clk_i,
               rst_ni)
+
+`ifndef SYNTHESIS
+  // shared operand registers and the code range
+  logic operand_overlap;
+  logic code_overflow;
+
+  assign operand_overlap = pulse_dispatch && (stage_valid_q[PlainActiveStage:1] != '0 ||
+      (fading_q && stage_valid_q[BlendStage:RangeStage] != '0) ||
+      (stage_valid_q[BlendStage:RangeStage] & stage_fading_q[BlendStage:RangeStage]) != '0);
+  assign code_overflow = final_landing &&
+      (product_rounded > ProductW'(255) || product_rounded < -ProductW'(255));
+
+  `WCI_ASSERT_NEVER(operand_overlap_a, operand_overlap, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(code_overflow_a, code_overflow, clk_i, rst_ni)
+`endif
 
 endmodule
