@@ -101,7 +101,14 @@ tests passed.
 Neither of these two draws was committed before its first run. The first mutant runs began 86 s before
 the table of the first draw was committed, and the rows of the second draw were run before their
 commit. The table was not changed between its writing and its commit in either case. Every later draw
-is committed before any of its rows is run. All 30 rows build, and 15 of them are control rows. ``make mutants`` took 589 s of wall
+is committed before any of its rows is run.
+
+Rows m14 and m15 of wci_map left the table when its record path became a pipeline, because their
+lines are gone. A third draw took two rows for wci_map on the pipelined RTL (m31 and m32), one control
+and one datapath, so the table again holds 30 rows. A trial draw on the first pipelined version, which
+was neither committed nor run, fell on two lines that fed only assertions. Those lines were then moved
+into the simulation-only block beside the assertions they feed, where the other units keep theirs,
+and the committed rows were drawn on that version. All 30 rows build, and 15 of them are control rows. ``make mutants`` took 589 s of wall
 time for the 30 rows, their twelve unmutated tests and the two waiver proofs, with six jobs on an
 eight-core machine that other builds were also using.
 
@@ -205,20 +212,6 @@ eight-core machine that other builds were also using.
      - datapath
      - ``!found_q[result_channel]) begin``
      - ``!found_q[result_channel + 1]) begin``
-     - killed
-   * - m14
-     - map
-     - ``wci_map.sv:367``
-     - control
-     - ``(out_q.valid && map_ready_i) || table_busy;``
-     - ``(out_q.valid && map_ready_i) && table_busy;``
-     - killed
-   * - m15
-     - map
-     - ``wci_map.sv:343``
-     - datapath
-     - ``out_q   <= '0;``
-     - ``out_q   <= '1;``
      - killed
    * - m16
      - stim
