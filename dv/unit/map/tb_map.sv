@@ -105,6 +105,27 @@ module tb_map;
     end
   end
 
+  // idle rule: once nothing has been offered, sent, accessed or committed for longer than the
+  // product pipeline, busy_o must be low and the unit clock must stop
+  localparam int unsigned DrainCycles = 16;
+  int quiet_cycles = 0;
+  int idle_checks = 0;
+
+  always @(negedge clk) begin
+    if (!rst_n || sel_rec.valid || map_rec.valid || cfg_req.valid || tick.commit) begin
+      quiet_cycles <= 0;
+    end else begin
+      quiet_cycles <= quiet_cycles + 1;
+      if (quiet_cycles >= DrainCycles) begin
+        idle_checks <= idle_checks + 1;
+        if (busy !== 1'b0) begin
+          errors++;
+          $display("%0d: busy_o high after %0d quiet cycles", cycles, quiet_cycles);
+        end
+      end
+    end
+  end
+
   task automatic idle(input int count);
     repeat (count) @(negedge clk);
   endtask
@@ -443,8 +464,9 @@ module tb_map;
     end
 
     idle(10);
-    $display("checked %0d responses, %0d gated edges in %0d cycles", checked, gated_edges, cycles);
-    if (checked == 0) begin
+    $display("checked %0d responses, %0d idle cycles, %0d gated edges in %0d cycles", checked,
+             idle_checks, gated_edges, cycles);
+    if (checked == 0 || idle_checks == 0) begin
       $fatal(1, "nothing was checked");
     end
     if (errors != 0) begin
