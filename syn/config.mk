@@ -54,6 +54,12 @@ export PDN_TCL = $(WCI_ROOT)/syn/pdn.tcl
 export PRE_FLOORPLAN_TCL = $(WCI_ROOT)/syn/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(WCI_ROOT)/syn/floorplan_post.tcl
 
+# The incremental global route after diode insertion fails on wci_fft (GRT-0183, heap underflow in
+# the maze router), so its antennas are repaired after detailed routing only.
+ifeq ($(DESIGN_NAME),wci_fft)
+export SKIP_ANTENNA_REPAIR = 1
+endif
+
 # timing repair
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT = 100
