@@ -83,9 +83,8 @@ In the formulas below, f and b are the front (``mic[0]``) and back
 (``mic[1]``) samples, a is the accessory sample, and f1 and b1 are the front
 and back samples of the previous set. Every ``>>`` is an arithmetic shift
 (floor), and sat20 clips to [-2^19, 2^19 - 1]. Intermediate values are exact
-integers. The registers beta, P, EF and ES are reset to zero. The delay
-registers f1, b1 and the pre-emphasis line are not reset and are flushed by
-the first seven sets.
+integers. The registers beta, P, EF and ES, the delay registers f1 and b1
+and the pre-emphasis line are reset to zero.
 
 Beamformer
 ~~~~~~~~~~

@@ -65,10 +65,10 @@ bit stable through that cycle.
 emitted in period p + 1 is computed from the PDM bits up to tick 79 of
 period p and carries the accessory word received in period p. The payload
 of ``mic_o`` holds until the next set. Counting the first period after reset
-as period 0, the first set is emitted in period 1. The CIC registers are
-reset, the half-band delay lines are not. The lines are flushed after 13
-periods, so every set emitted from period 14 on follows the rules below
-exactly.
+as period 0, the first set is emitted in period 1. The CIC registers and
+the half-band delay lines are reset to zero, so every set emitted after
+reset follows the rules below exactly, and the output never depends on the
+state before reset.
 
 CIC decimator
 -------------

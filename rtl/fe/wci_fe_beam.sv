@@ -139,10 +139,8 @@ module wci_fe_beam
           front_delayed_q <= front + delay_term;
         end
         StepCardioid: begin
-          forward_q    <= front - (back + delay_term);
-          backward_q   <= back - front_delayed_q;
-          front_prev_q <= front;
-          back_prev_q  <= back;
+          forward_q  <= front - (back + delay_term);
+          backward_q <= back - front_delayed_q;
         end
         StepOutput: begin
           unique case (mode_i)
@@ -160,6 +158,17 @@ module wci_fe_beam
         end
         default: ;
       endcase
+    end
+  end
+
+  // previous samples of the fractional delay, reset like the filter lines before them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      front_prev_q <= '0;
+      back_prev_q  <= '0;
+    end else if (running_i && step_i == StepCardioid) begin
+      front_prev_q <= front;
+      back_prev_q  <= back;
     end
   end
 

@@ -17,8 +17,10 @@ module wci_fe_preemph
   sample_t line_q[PREEMPH_TAPS];
 
   // sample line, the new sample enters with the start
-  always_ff @(posedge clk_i) begin
-    if (start_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '{default: '0};
+    end else if (start_i) begin
       line_q[0] <= sample_i;
       for (int k = 1; k < PREEMPH_TAPS; k++) begin
         line_q[k] <= line_q[k-1];

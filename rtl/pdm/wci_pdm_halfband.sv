@@ -30,10 +30,16 @@ module wci_pdm_halfband
       .gated_clk_o  (line_clk)
   );
 
-  always_ff @(posedge line_clk) begin
-    line_q[0] <= sample_i;
-    for (int k = 1; k < TAPS; k++) begin
-      line_q[k] <= line_q[k-1];
+  // The line is reset so that the first outputs after reset do not depend on power-up state, which
+  // the AGC and the beamformer would otherwise integrate.
+  always_ff @(posedge line_clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q <= '{default: '0};
+    end else begin
+      line_q[0] <= sample_i;
+      for (int k = 1; k < TAPS; k++) begin
+        line_q[k] <= line_q[k-1];
+      end
     end
   end
 

@@ -39,6 +39,8 @@ def float_model(front, back, accessory, small, restart):
     for n in range(len(front)):
         if n == restart:
             beta = power = fast = slow = 0.0
+            f1 = b1 = 0.0
+            line = [0.0] * 7
         active, f = settings(n, restart)
         mode = 0 if small else (f["beam_mode"] >> (2 * active)) & 3
         mode = 0 if mode == 3 else mode
@@ -185,6 +187,8 @@ def integer_model(front, back, accessory, small, restart):
     for n in range(len(front)):
         if n == restart:
             beta = power = fast = slow = 0
+            f1 = b1 = 0
+            line = [0] * 7
         active, f = settings(n, restart)
         mode = 0 if small else (f["beam_mode"] >> (2 * active)) & 3
         mode = 0 if mode == 3 else mode
