@@ -20,9 +20,9 @@ uses modules, tasks and queues.
      - Behaviour
    * - Test program
      - ``wci_tb.sv``
-     - Reads ``program.txt`` line by line: APB writes and reads with the expected PSLVERR, waits,
-       resets, audio start, implant rules, tree images built from the observed features, a forced
-       FFT clock stop
+     - Reads ``program.txt`` line by line: APB writes and reads with the expected PSLVERR, waits for a
+       cycle count or a forward frame, resets, audio start, implant rules, tree images built from the
+       observed features, a forced FFT clock stop
    * - PDM microphones
      - ``wci_tb_pdm.sv``
      - Second-order sigma-delta modulator per microphone over the 16 kHz sample array, linearly
@@ -262,8 +262,8 @@ comparison and test-specific check passed.
      - Finding 8, sleep target
    * - activity
      - large
-     - Speech-shaped noise, n = 8, 900 pulses per second per channel. Enabled flop-cycles over flop-cycles,
-       with per-unit flop counts from Yosys and the ungated units counted every cycle
+     - Speech-shaped noise at hop 16, n = 8, 900 pulses per second per channel, 80 ms window. Enabled
+       flop-cycles over flop-cycles, with per-unit flop counts from Yosys
      - Activity target
    * - small-hop32
      - small
@@ -285,16 +285,245 @@ comparison and test-specific check passed.
        impedance table are read back after both rounds
      - Back telemetry, faults and interrupts
 
+Corner cases
+------------
+
+The corner cases of the requirements are driven from the ports and checked by the model like every other
+test. For the tree and arbiter cases the check also replays the images, the swap flag and the arbiter
+from the host log, and each test fails when its case is not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Test
+     - Checked
+   * - Image swap requested during a traversal
+     - corner-swap-mid-traversal
+     - Periodic accessory input at hop 16 and depth-10 chains with every threshold equal to its feature,
+       so each traversal lasts 146 cycles. The two images differ in every leaf. Four swap writes are
+       timed from the rising edge of ``link_active_o`` so that the swap command comes 2, 50, 100 and 144
+       cycles after the last plane. Every vote must equal the full-width traversal of one whole image,
+       the frame traversed at the request must vote from the old image and the next frame from the new
+       one, and STATUS must show the swap pending and the active image
+   * - Features equal to the thresholds in every bit, sign included
+     - corner-threshold-equal
+     - The same chains over ten features, five negative (down to -2048) and five positive, with a
+       different leaf at every exit. Every vote is compared with traversals that compare the whole
+       two's complement words, and at least three frames must have every compare equal in all 12 bits
+       on both signs
+   * - Strategy requests flipping every frame at the dwell boundary with the buckets empty
+     - corner-dwell-flip
+     - Single-leaf images that vote for strategies 1 and 2 from the same bucket are swapped at every
+       slot, so the request changes in every frame. Dwell 8, confirmation 1, refill every 20 frames,
+       bucket depth 1. Past the dwell no vote with an empty bucket may switch, including one at exactly
+       the dwell, and each refill must give one switch on the first vote with a request, seen in the
+       strategy at the next frame start
+   * - Electrode reported open while its pulse is queued
+     - dr6-reversed-map
+     - The answer that reports electrode 9 open arrives while the next frame is on the wire. A queued
+       record for it must be skipped by wci_link, the frame must match the model without it, and the
+       test fails when no queued record meets the fault. The telemetry test sets its faults during the
+       hold-off or between frames, so it does not cover this case
+   * - Reset during stimulation with an access in the first cycle after reset
+     - reset, reset-small, dr5-reset-hop4
+     - Every reset must fall while the implant still holds received pulses that are due after it. The
+       first transfer after each release is a register write, either already on the bus when
+       ``rst_ni`` rises or started in the first cycle, and it must complete without error two cycles
+       after the release
+
+Random configurations
+---------------------
+
+The random tests draw every register block and table from the ranges of the register specification
+(``dv/tests/cases/gen_random.py``). The seed is fixed in the file, so a run can be repeated exactly. The
+stimulus alternates segments of 4 to 20 ms of the signals above, at -32 to -6 dBFS, with silences of up
+to 25 ms. The rear microphone is a delayed and scaled copy of the front one, and in the large build both
+accessory slots carry a tone or noise of up to full scale that stops in the silences.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block or table
+     - Drawn
+   * - CTL
+     - HOP from 4 to 32, in one draw of five from 0 to 63 (clamped at the commit), SLEEP_SAMPLES 0, from
+       24 to 400, from 24 to 1,200 or from 0 to 65,535
+   * - PDM
+     - Microphone gains once per run (front 0.35 to 2 in magnitude, rear over its range), accessory
+       gain, enable and slot
+   * - FE, FFT, ENV, FEAT
+     - Every field over its range, the wake threshold from 1 to 30,000
+   * - TREE
+     - TREE_ENABLE, images of random trees of depth 1 to 7 (1 to 5 in the small build), chains with one
+       leaf per level of depth 1 to 15, and single leaves
+   * - ARB
+     - In three draws of four a margin below 6, confirmation below 4, crossfade below 12, dwell below
+       24, refill below 40 and a bucket depth of 1 to 3, otherwise every field over its range. The
+       override is enabled in one draw of five
+   * - SEL
+     - Select count 0 to 15 per strategy, all-channel mode in 30 %, zero-crossing enables, band-pass or
+       random filter coefficients
+   * - MAP
+     - Sensitivity over its range with the base level 700 to 2,100 above it, volume, electrode mask (10 %
+       per electrode), sorted or unsorted curves, T and C codes (C below T in 15 %), identity, reversed
+       or permuted electrode maps with duplicate and absent electrodes
+   * - STIM
+     - Width 2 to 255, gap 1 to 63, minimum gap, spacing, ramp and periods over their ranges, charge
+       limits as a multiple of the width or over the 16-bit range
+   * - LINK
+     - Keepalive interval, retry limit, round robin in 75 %, thresholds, time-out from 0 to 65,535 ticks
+   * - Band table
+     - The logarithmic table, or random non-decreasing channels, sometimes past the channel count, with
+       random weights up to 511 and 8 % of the bins disabled
+   * - Implant
+     - Impedances outside the thresholds on 12 % of the electrodes, 6 % of the electrodes silent, up to
+       three corrupted answers
+
+After the setup, the events below are applied in random order at random times. Every test has two
+commits, an image swap, a telemetry, a status and a read-back event, and three more drawn from these
+five.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Action
+   * - Commit
+     - One to four register blocks and up to two tables drawn again and committed together
+   * - Image swap
+     - A new image written to the inactive image and swapped in. In two draws of five one tree loops, so
+       its engine stops with a depth error and the arbiter falls back
+   * - Telemetry
+     - One or two host requests, some for electrodes the build does not have, corrupted answers,
+       compliance flags and a new impedance
+   * - Status
+     - FAULT, COMPLIANCE, STATUS, TELEMETRY, IRQ_STATUS and three impedance words compared with the
+       model, then random writes to CLEAR, IRQ_STATUS and IRQ_ENABLE
+   * - Read-back
+     - Three shadow words and one entry of every table read back as written, the tree node with its
+       parity
+   * - Violation
+     - A phase width of 0 or 1, or a gap of 0, with a ramp of up to 12 slots while the path is awake,
+       then the repaired width and a clear of the lockout
+   * - Reset
+     - A reset of 1 to 11 cycles with no write, a write started as ``rst_ni`` rises or a write in the
+       first cycle after release, then the configuration written again or drawn anew
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Seed
+     - Resets, violations
+     - Drawn at the setup
+   * - rand-large-1
+     - large
+     - 101
+     - 1, 1
+     - HOP 44 (clamped to 32), then 22, n-of-m, sleep after 220 samples, width 59 and gap 1, no round
+       robin
+   * - rand-large-2
+     - large
+     - 102
+     - 0, 1
+     - Hop 19, then 11 and 18, all-channel, FFT scaling in two stages only, width 3, band table past the
+       channel count, a looping tree
+   * - rand-large-3
+     - large
+     - 103
+     - 2, 1
+     - Hop 6, then 24, all-channel, no dwell and no crossfade, minimum gap 152, spacing 216
+   * - rand-large-4
+     - large
+     - 104
+     - 1, 0
+     - Hop 21, n-of-m, zero crossings on channels 0 and 2, sleep after 39 samples, no keepalive
+   * - rand-small-1
+     - small
+     - 111
+     - 1, 1
+     - Hop 24, then 5, 10 and 22, all-channel, time-out of 0 ticks, two of four trees enabled
+   * - rand-small-2
+     - small
+     - 112
+     - 0, 1
+     - Hop 26, then 27 and 31, n-of-m, sleep after one quiet sample, dwell 192, no round robin
+
+A few values and times are kept away from the limits of the checks. The time-out never lies within 200
+to 235 ticks, where the implant answers, and is never 2 modulo 5, because such a time-out can end on a
+slot, where the model cannot tell the order of the time-out and the next request. A commit never
+changes the time-out, because the outcome of a time-out lowered below the running count is not
+specified. The link status is read and cleared 168 cycles after a slot, clear of answers, time-outs,
+drops and record pulls. A reset falls 1,000 cycles after a boundary, when no frame is on the wire, and
+the implant stops answering 0.15 ms before it, because the implant model takes a cut frame as an error.
+From a commit until the first frame under the new values the implant checks the looser of the old and
+the new rules, widths and charge limits. The microphone gains stay fixed, because the decimator check
+scales the whole run by one gain.
+
+Each test runs the chain, no-drop and record checks, compares the telemetry field of every frame, the
+link status events, the fault bits, ``irq_o`` and the status reads with the model across resets, and
+fails when a scheduled event did not take effect: a reset, a commit, a swap, a checker violation, a
+telemetry request on the link or a status read.
+
 Activity
 --------
 
-The activity test counts the edges of every unit clock over its window and takes the flop bits per
-instance from Yosys (``proc`` and ``flatten``), sorted by the clock that drives them: the ungated clock,
-the unit clock, or a gate inside the unit (register and table rows, active table copies, the FFT
-history rows). Flops on the ungated clock count every cycle and flops on a unit clock count its edges.
-The window contains no host write and no commit, so the rows behind a gate inside a unit see no edge,
-except the FFT history, which writes one 20-bit row per sample. The figure is also reported with every
-gated row clocked at its parent rate, as an upper bound.
+A flop is enabled in a cycle in which its clock sees an edge, through the unit gate and any local
+gate. The activity is the number of enabled flop-cycles in the window divided by the number of flops
+times the cycles of the window.
+
+The flop bits per instance are taken from Yosys (``proc`` and ``flatten``) and sorted by the clock that
+drives them: the ungated clock, a unit clock, or a gate inside the unit (register and table rows, active
+table copies, the FFT history rows). The monitor counts the edges of every unit clock, and the ungated
+clock has an edge in every cycle. The local gates are not probed. The window contains no host write and
+no commit, which the check confirms, so the rows behind a gate inside a unit see no edge, except the
+FFT history, which writes one 20-bit row per sample. A second figure counts every gated row at the edges
+of its parent clock, as an upper bound.
+
+The workload is the speech mix at hop 16, with 8 of 22 channels selected and a pulse period of 35,556
+(900 pulses per second) under every strategy. The check fails when another period is committed and
+reports the pulses per second per selected channel that reached the link. ``test-top-activity``
+measures 80 ms in the suite. ``make activity-full`` measures the full 0.5 s outside ``make test``, on a
+binary of its own built without coverage. Its simulation of 32.6 million cycles takes about 15 minutes
+of CPU time, which is too long to run beside the other top-level simulations of ``make test``.
+
+Gates-open runs
+---------------
+
+A term missing from a unit's ``busy_o`` stops the unit clock while work is still pending, and a model
+comparison sees it only when a test reaches that state. The tests e2e-hop4, e2e-all-channel, e2e-small,
+telemetry and dr8-sleep are therefore run a second time with every unit clock gate held open. When
+``+gates_open`` is given, the testbench forces ``clk_enable`` of wci_top to all ones, so every gated unit
+is clocked in every cycle. The second run uses the binary, program, cycle limit and random seed of the
+gated run and writes its logs to ``<name>-gates-open`` in the build folder.
+
+Every top-level run writes a port trace (``trace.txt``) from ``wci_tb_trace.sv``, which connects to the
+ports of wci_top only and samples them at the rising clock edge. It has one line for each cycle in which
+one of the outputs below changes or an APB transfer completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Traced
+     - Recorded
+   * - ``pdm_clk_o``, ``tdm_bclk_o``, ``tdm_fsync_o``
+     - New level
+   * - ``link_data_o``, ``link_active_o``, ``irq_o``
+     - New level
+   * - ``status_asleep_o``, ``status_stimulating_o``, ``status_lockout_o``, ``status_strategy_o``
+     - New value
+   * - Completed write
+     - Address and ``pslverr_o``
+   * - Completed read
+     - Address, ``prdata_o`` and ``pslverr_o``
+
+``make test-gates-<name>`` compares the trace of the gates-open run with that of the gated run
+(``dv/model/compare_trace.py``) and fails on the first difference, which it prints with its cycle, the
+port and both values. A missing, empty, cut-short or unparsable trace fails the test, and so does a
+gates-open simulation that does not pass. The gated run keeps its own model checks in
+``test-top-<name>``. The gates-open run has no model check and is not counted in the coverage.
 
 Cover points
 ------------
@@ -308,8 +537,8 @@ Limits
 ======
 
 The tests are short because the design simulates at about 40,000 cycles per second on one core. The
-activity is measured over 80 ms instead of 0.5 s, and sleep in the hop change and phase width tests
-follows 160 quiet samples instead of one second of silence. A back-telemetry answer is taken to
+activity in the suite is measured over 80 ms instead of 0.5 s, and sleep in the hop change and phase
+width tests follows 160 quiet samples instead of one second of silence. A back-telemetry answer is taken to
 complete 29 cycles before its sender returns (the last strobe edge plus the synchronizer), so the
 telemetry test fails as undecided when an answer lands within 64 cycles of its time-out or a request
 starts within 16 cycles of a slot.

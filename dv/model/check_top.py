@@ -228,13 +228,15 @@ class Checker:
                 merged.append((cycle, 0, tag, fields))
         for cycle, kind, addr, data, strobe, error, *_ in [(a[0], a[1], a[2], a[3], a[4], a[5]) for a in self.apb]:
             if kind == "w" and not error:
-                merged.append((cycle, 1, "APBW", (addr, data, strobe)))
+                # a table write reaches the pending copy at the edge that ends its ack, two cycles before the log
+                table = 0x1000 <= addr < 0x6000
+                merged.append((cycle - 2 if table else cycle, 1, "APBW", (addr, data, strobe)))
                 if addr in (regs.ADDR["IRQ_STATUS"], regs.ADDR["IRQ_ENABLE"]) and strobe == 0xF:
                     merged.append((cycle, 1, "TELREG", (addr, data)))
                 elif addr == regs.ADDR["CLEAR"] and strobe == 0xF:
                     # the clear command acts in the unit one cycle after the register write
                     merged.append((cycle + 1, 1, "TELREG", (addr, data)))
-        if "telemetry" in self.setup["checks"]:
+        if {"telemetry", "telemetry_model"} & set(self.setup["checks"]):
             for cycle, frame in self.frames.items():
                 merged.append((cycle, 2, "LINKFRAME", frame))
             # the last strobe edge comes half a bit period before the task returns, plus the synchronizer
@@ -256,10 +258,20 @@ class Checker:
 
     def reset_models(self, cycle):
         b = self.build
+        # events, interrupt and fault histories before a reset are kept for the comparison
+        if hasattr(self, "telemetry"):
+            self.telemetry.expire(cycle, self.config.cfg("link"))
+            self.telemetry_segments.append(self.telemetry)
+        else:
+            self.telemetry_segments = []
         self.config.reset()
         self.floor = units.NoiseFloor(b.channel_count + 1)
         self.features = units.Features(b.channel_count)
         self.arb = units.Arbiter(b.strategy_count)
+        # violations of the scheduler model before a reset still count against the events
+        self.violations_before_reset = getattr(self, "violations_before_reset", 0)
+        if hasattr(self, "stim"):
+            self.violations_before_reset += self.stim.violations
         self.stim = units.Scheduler(b.channel_count, b.spacing_min)
         self.stim.rebuild(self.config.limit_active, self.config.field("stim", "width"))
         self.zc = units.ZeroCrossing()
@@ -315,12 +327,30 @@ class Checker:
         if name == "clear":
             if value & regs.CLEAR_LOCKOUT:
                 self.stim.clear_lockout()
+                self.lift_ceiling()
             if value & regs.CLEAR_IMAGE_ERROR:
                 self.image_error = False
         elif name == "telemetry":
             self.telemetry_requests.append((cycle, value))
+            self.telemetry_catch_up(cycle)
             self.telemetry.host = value
             self.telemetry.host_since = cycle + 1
+
+    def lift_ceiling(self):
+        """Records computed after a clear of the lockout take their codes without the ramp ceiling."""
+        # a record is computed when the link takes the one before it, so the next one keeps its code
+        expect = getattr(self, "pulse_expect", [])
+        for index in range(1, len(expect)):
+            record = expect[index]
+            if record[1]:
+                expect[index] = record[:5] + (self.pulse_free_codes[index],) + record[6:]
+
+    def telemetry_catch_up(self, cycle):
+        """A request starts as soon as none is active, under the link registers of that time."""
+        link = self.config.cfg("link")
+        self.telemetry.expire(cycle, link)
+        if self.telemetry.active is None and self.telemetry.idle_since <= cycle:
+            self.telemetry.start(link)
 
     def on_ASLEEP(self, cycle, fields):
         self.asleep = fields[0] == "1"
@@ -347,6 +377,7 @@ class Checker:
                  "commit flag %d at boundary %d, model pending %d" % (commit, cycle, self.config.commit_pending))
         if self.config.commit_pending:
             enabled = self.config.field("link", "telemetry_enable")
+            self.telemetry_catch_up(cycle)
             self.config.commit()
             if self.config.field("link", "telemetry_enable") and not enabled:
                 self.telemetry.idle_since = max(self.telemetry.idle_since, cycle + 1)
@@ -358,6 +389,7 @@ class Checker:
         if self.config.swap_pending and (self.frame is None or self.frame.get("voted", True)):
             self.config.active_image ^= 1
             self.config.swap_pending = False
+            self.count("swaps")
         r.expect("timebase", bool(frame_start) == (not asleep), "frame_start %d with asleep %d" % (frame_start, asleep))
         self.frame = None
         if frame_start:
@@ -710,6 +742,7 @@ class Checker:
                     self.count("zc_pulses")
                     self.count("zc_on_time", int(record[6] == due[record[2]]))
             self.pulse_expect = list(records)
+            self.pulse_free_codes = list(self.stim.free_codes)
             self.take_records = []
             self.take_frame = {"cycle": cycle, "hop": hop}
         # frame sent in this slot
@@ -764,6 +797,7 @@ class Checker:
             self.results.fail("stim", "unexpected pulse record %s at %d" % (seen, cycle))
             return
         want = expect.pop(0)
+        self.pulse_free_codes.pop(0)
         self.results.expect("stim", seen == want, "pulse record at %d is %s, model %s" % (cycle, seen, want))
         self.count("pulse_records")
         if seen[0] == 0 and seen[1] == 0:
@@ -822,7 +856,7 @@ class Checker:
         self.stats.setdefault("irq", []).append((cycle, int(fields[0])))
 
     def on_READ(self, cycle, fields):
-        if "telemetry" not in self.setup["checks"]:
+        if not {"telemetry", "telemetry_model"} & set(self.setup["checks"]):
             return
         addr, data = int(fields[0], 16), int(fields[1], 16)
         model_state = self.telemetry
@@ -862,8 +896,9 @@ class Checker:
         for name in ("sel_expect", "map_expect"):
             if len(getattr(self, name)) > 1:
                 r.fail(name[:3], "%d records never seen" % len(getattr(self, name)))
-        r.expect("stim", self.stats.get("violation_events", 0) == self.stim.violations,
-                 "violation events %d, model %d" % (self.stats.get("violation_events", 0), self.stim.violations))
+        violations = self.violations_before_reset + self.stim.violations
+        r.expect("stim", self.stats.get("violation_events", 0) == violations,
+                 "violation events %d, model %d" % (self.stats.get("violation_events", 0), violations))
 
 
 # test-specific checks
@@ -980,6 +1015,8 @@ def check_decimator(checker, results):
         hb2[11] = 65536
         stage1 = signal.lfilter(hb1 / 2 ** 18, [1.0], cic)[1::2]
         stage2 = signal.lfilter(hb2 / 2 ** 19, [1.0], stage1)[1::2] * gains[mic] / 16384.0
+        # the mixer saturates the scaled sample to 20 bits
+        stage2 = np.clip(stage2, -2 ** 19, 2 ** 19 - 1)
         seen = np.array([m[1][mic] for m in mics], dtype=float)
         best = None
         for lag in range(-3, 4):
@@ -1109,6 +1146,55 @@ def close_in_time(seen, model_events, tolerance=64):
     return all(a[1] == b[1] and abs(a[0] - b[0]) <= tolerance for a, b in zip(seen, model_events))
 
 
+def check_telemetry_model(checker, results):
+    """Telemetry fields, link status events, fault bits and irq_o against the model, across resets."""
+    checker.telemetry.expire(checker.end_cycle, checker.config.cfg("link"))
+    events, irq_model, fault_model = [], [], []
+    failures = 0
+    for segment in checker.telemetry_segments + [checker.telemetry]:
+        for text in segment.ambiguous:
+            results.fail("testbench", "telemetry timing too close to call: %s" % text)
+        events += segment.events
+        irq_model += [entry for index, entry in enumerate(segment.irq_history) if index or entry[1]]
+        fault_model += [entry for index, entry in enumerate(segment.fault_history) if index or entry[1]]
+        failures += segment.failures
+    seen = checker.stats.get("lstat", [])
+    results.expect("telemetry", close_in_time(seen, events), "status events %s, model %s" % (seen[:8], events[:8]))
+    irq_seen = checker.stats.get("irq", [])
+    results.expect("telemetry", close_in_time(irq_seen, irq_model), "irq_o %s, model %s" % (irq_seen[:8], irq_model[:8]))
+    fault_seen = [(c, int(f[0], 16)) for c, tag, f in checker.events if tag == "FAULT"]
+    results.expect("telemetry", close_in_time(fault_seen, fault_model),
+                   "fault bits %s, model %s" % ([(c, "%x" % v) for c, v in fault_seen[:6]],
+                                                [(c, "%x" % v) for c, v in fault_model[:6]]))
+    names = [name for _, name in events]
+    results.figure("telemetry: %d requests, %d answers, events %s, %d failures, %d irq_o changes, %d fault changes, "
+                   "%d register reads checked" % (
+                       checker.stats.get("telemetry_requests", 0), checker.stats.get("telemetry_answers", 0),
+                       {name: names.count(name) for name in sorted(set(names))}, failures, len(irq_seen),
+                       len(fault_seen), checker.stats.get("telemetry_reads", 0)))
+
+
+def check_random_events(checker, results):
+    """Every event that a random run schedules must have taken effect."""
+    events = checker.setup["random"]["events"]
+    stats = checker.stats
+    setups = 1 + events.count("reset")
+    commits = sum(1 for _, tag, f in checker.events if tag == "TICK" and f[0] == "boundary" and f[2] == "1")
+    wanted = {
+        "resets": (stats.get("resets", 0), setups, setups),
+        "commits": (commits, setups + events.count("commit") + 2 * events.count("violation"), None),
+        "image swaps": (stats.get("swaps", 0), setups + events.count("swap"), None),
+        "checker violations": (stats.get("violation_events", 0), int("violation" in events), None),
+        "telemetry requests on the link": (stats.get("telemetry_requests", 0), 1, None),
+        "link status reads": (stats.get("telemetry_reads", 0), 8 * events.count("status"), None),
+    }
+    for name, (seen, low, high) in wanted.items():
+        results.expect("testbench", seen >= low and (high is None or seen <= high),
+                       "%d %s, the schedule needs %s%d" % (seen, name, "" if high == low else "at least ", low))
+    results.figure("random configuration: events %s, %d commits, %d swaps, %d violations, %d records sent" % (
+        events, commits, stats.get("swaps", 0), stats.get("violation_events", 0), stats.get("records_sent", 0)))
+
+
 def check_telemetry(checker, results):
     telemetry = checker.telemetry
     telemetry.expire(checker.end_cycle, checker.config.cfg("link"))
@@ -1158,6 +1244,251 @@ def check_telemetry(checker, results):
         checker.stats.get("telemetry_reads", 0)))
 
 
+# corner cases
+
+def full_width_vote(images, vector, build, enabled, compares=None):
+    """Vote from traversals that compare the whole two's complement words."""
+    leaves = []
+    error = False
+    for tree in range(build.tree_count):
+        if not (enabled >> tree) & 1:
+            leaves.append(None)
+            continue
+        node = 0
+        leaf = None
+        for _ in range(16):
+            word = images[tree][node]
+            if word is None:
+                return None
+            if bin(word).count("1") & 1:
+                break
+            if (word >> 30) & 1:
+                leaf = word
+                break
+            index = (word >> 24) & 0x1F
+            feature = model.signed(vector[index], 12)
+            threshold = model.signed(word >> 12, 12)
+            if compares is not None:
+                compares.append((tree, index, feature, threshold))
+            left = word & 0xFF
+            node = (left if feature <= threshold else left + 1) % build.tree_nodes
+        error |= leaf is None
+        leaves.append(leaf)
+    sums = [sum((leaf >> (3 * s)) & 7 for leaf in leaves if leaf is not None) for s in range(build.strategy_count)]
+    winner = max(range(build.strategy_count), key=lambda s: (sums[s], -s))
+    scores = [0 if leaf is None else (leaf >> (3 * winner)) & 7 for leaf in leaves]
+    deciding = leaves[scores.index(max(scores))]
+    bucket = 0 if deciding is None else (deciding >> 24) & 0xF
+    return (int(error), winner, bucket, sums)
+
+
+def tree_replay(checker):
+    """Images, active image and swap flag replayed from the host log, with one entry per traversal."""
+    build = checker.build
+    images = [[[None] * build.tree_nodes for _ in range(2)] for _ in range(build.tree_count)]
+    enabled = checker.config.field("tree", "tree_enable")
+    # a register read shows the state of its decode cycle, before the edge that ends it
+    stream = [(c - 2, 0, "READ", f) for c, tag, f in checker.events if tag == "READ"]
+    stream += [(c, 1, tag, f) for c, tag, f in checker.events if tag in ("RST", "TICK", "PLANE", "VOTE")]
+    stream += [(a[0], 2, "APBW", a) for a in checker.apb if a[1] == "w" and not a[5]]
+    stream.sort(key=lambda item: (item[0], item[1]))
+    active, pending, traversing = 0, False, False
+    planes = []
+    frames, swaps, reads = [], [], []
+    for cycle, _, tag, fields in stream:
+        if tag == "RST":
+            active, pending, traversing, planes = 0, False, False, []
+        elif tag == "APBW":
+            addr, data, strobe = fields[2], fields[3], fields[4]
+            if addr == regs.ADDR["CTRL"] and strobe & 1 and data & regs.CTRL_SWAP:
+                pending = True
+                swaps.append(cycle)
+            elif 0x8000 <= addr < 0xC000 and strobe == 0xF:
+                word = (addr >> 2) & 0xFFF
+                tree, image, node = (word >> 9) & 7, (word >> 8) & 1, word & 0xFF
+                if tree < build.tree_count and node < build.tree_nodes:
+                    images[tree][image][node] = store_node(data, build)
+        elif tag == "TICK" and fields[0] == "boundary":
+            if pending and not traversing:
+                active ^= 1
+                pending = False
+        elif tag == "PLANE":
+            planes.append(int(fields[2], 16))
+            if fields[1] == "1":
+                vector = [sum(((bits >> i) & 1) << (len(planes) - 1 - k) for k, bits in enumerate(planes))
+                          for i in range(32)]
+                compares = []
+                votes = [full_width_vote([images[t][image] for t in range(build.tree_count)], vector, build, enabled,
+                                         compares if image == active else None) for image in (0, 1)]
+                frames.append({"plane": cycle, "image": active, "votes": votes, "compares": compares})
+                traversing = True
+                planes = []
+        elif tag == "VOTE":
+            traversing = False
+            sums_word = int(fields[3], 16)
+            seen = (int(fields[0]), int(fields[1]), int(fields[2]),
+                    [(sums_word >> (6 * s)) & 0x3F for s in range(build.strategy_count)])
+            if frames and "vote" not in frames[-1]:
+                frames[-1]["vote"] = seen
+                frames[-1]["vote_cycle"] = cycle
+        elif tag == "READ" and int(fields[0], 16) == regs.ADDR["STATUS"]:
+            reads.append((cycle, int(fields[1], 16), active, pending))
+    return {"frames": [f for f in frames if "vote" in f], "swaps": swaps, "reads": reads}
+
+
+def check_swap_traversal(checker, results):
+    replay = tree_replay(checker)
+    marks = marks_of(checker)
+    frames = [f for f in replay["frames"] if f["plane"] > marks["trees"]]
+    for frame in frames:
+        own, other = frame["votes"][frame["image"]], frame["votes"][1 - frame["image"]]
+        if not results.expect("tree", own is not None and other is not None and own != other,
+                              "frame at %d: images do not give two distinct votes (%s, %s)" % (
+                                  frame["plane"], frame["votes"][0], frame["votes"][1])):
+            continue
+        results.expect("tree", frame["vote"] == own, "frame at %d votes %s, its image %d gives %s, image %d gives %s" % (
+            frame["plane"], frame["vote"], frame["image"], own, 1 - frame["image"], other))
+    timed = [s for s in replay["swaps"] if s > marks["swap_0"]]
+    results.expect("testbench", len(timed) == len([m for m in marks if m.startswith("swap_")]),
+                   "%d timed swap requests logged" % len(timed))
+    offsets = []
+    for swap in timed:
+        inside = [i for i, f in enumerate(frames) if f["plane"] < swap <= f["vote_cycle"]]
+        if not results.expect("testbench", inside, "swap request at %d falls outside every traversal" % swap):
+            continue
+        index = inside[0]
+        frame = frames[index]
+        offsets.append((swap - frame["plane"], frame["vote_cycle"] - frame["plane"]))
+        old = frame["image"]
+        results.expect("tree", frame["vote"] == frame["votes"][old],
+                       "frame traversing at the swap request %d votes %s, the old image gives %s" % (
+                           swap, frame["vote"], frame["votes"][old]))
+        if not results.expect("testbench", index + 1 < len(frames), "no frame after the swap request at %d" % swap):
+            continue
+        following = frames[index + 1]
+        results.expect("tree", following["image"] == 1 - old and following["vote"] == following["votes"][1 - old],
+                       "first frame after the swap request at %d votes %s, the new image gives %s" % (
+                           swap, following["vote"], following["votes"][1 - old]))
+    reads = [r for r in replay["reads"] if r[0] > marks["trees"]]
+    for cycle, data, active, pending in reads:
+        results.expect("tree", ((data >> 10) & 1, (data >> 9) & 1) == (active, int(pending)),
+                       "STATUS decoded at %d shows active image %d, swap pending %d, model %d %d" % (
+                           cycle, (data >> 10) & 1, (data >> 9) & 1, active, pending))
+    results.expect("testbench", any(pending for _, _, _, pending in reads), "no STATUS read saw the swap pending")
+    results.figure("swap mid-traversal: %d frames, each voting from one whole image, requests at cycles %s of "
+                   "traversals %s cycles long, %d STATUS reads" % (
+                       len(frames), [o for o, _ in offsets], [w for _, w in offsets], len(reads)))
+
+
+def check_threshold_equal(checker, results):
+    replay = tree_replay(checker)
+    marks = marks_of(checker)
+    frames = [f for f in replay["frames"] if f["plane"] > marks["trees"]]
+    equal_frames = 0
+    negative, positive = set(), set()
+    compares = 0
+    for frame in frames:
+        own = frame["votes"][frame["image"]]
+        if not results.expect("tree", own is not None, "frame at %d reaches an unwritten node" % frame["plane"]):
+            continue
+        results.expect("tree", frame["vote"] == own, "frame at %d votes %s, full-width compare gives %s" % (
+            frame["plane"], frame["vote"], own))
+        for _, _, feature, threshold in frame["compares"]:
+            serial = model.bit_serial_le(feature & 0xFFF, threshold & 0xFFF)
+            results.expect("tree", serial == (feature <= threshold),
+                           "bit-serial model %d <= %d gives %s" % (feature, threshold, serial))
+        compares += len(frame["compares"])
+        if frame["compares"] and all(f == t for _, _, f, t in frame["compares"]):
+            equal_frames += 1
+            negative.update((i, f) for _, i, f, _ in frame["compares"] if f < 0)
+            positive.update((i, f) for _, i, f, _ in frame["compares"] if f > 0)
+    results.figure("threshold equal: %d of %d frames with every compare equal in all 12 bits, %d compares, "
+                   "negative features %s, positive features %s" % (
+                       equal_frames, len(frames), compares, sorted(negative), sorted(positive)))
+    results.expect("testbench", equal_frames >= 3, "only %d frames with every feature equal to its threshold" % equal_frames)
+    results.expect("testbench", negative and positive, "equal compares did not cover both signs")
+
+
+def check_dwell_flip(checker, results):
+    cfg = checker.config.cfg("arb")
+    dwell = max(cfg["dwell_frames"], cfg["crossfade_frames"])
+    boundaries = [(c, f) for c, tag, f in checker.events if tag == "TICK" and f[0] == "boundary"]
+    commits = [c for c, f in boundaries if f[2] == "1"]
+    starts = [c for c, f in boundaries if f[1] == "1"]
+    if not results.expect("testbench", starts and commits and commits[-1] <= starts[0],
+                          "the arbiter registers were not fixed before the first frame"):
+        return
+    arb = units.Arbiter(checker.build.strategy_count)
+    rows = []
+    seen = {}
+    frame = -1
+    for cycle, tag, fields in checker.events:
+        if tag == "TICK" and fields[0] == "boundary" and fields[1] == "1":
+            arb.frame_start(cfg)
+            frame += 1
+        elif tag == "VOTE":
+            error, winner, bucket = int(fields[0]), int(fields[1]), int(fields[2])
+            sums = [(int(fields[3], 16) >> (6 * s)) & 0x3F for s in range(checker.build.strategy_count)]
+            results.expect("tree", error == 0, "error vote at %d" % cycle)
+            tree_request = winner != arb.active and sums[winner] >= sums[arb.active] + cfg["margin"]
+            row = {"cycle": cycle, "frame": frame, "request": winner if tree_request else None, "held": arb.held,
+                   "tokens": arb.tokens[bucket]}
+            arb.vote({"error": error, "winner": winner, "bucket": bucket, "sums": sums}, cfg, False)
+            row["switch"] = arb.pending is not None
+            rows.append(row)
+        elif tag == "STRATEGY":
+            seen[frame] = int(fields[0])
+    # the swaps stop at the mark, so later votes no longer flip
+    flipping = [r for r in rows if r["cycle"] < marks_of(checker)["flip_end"]]
+    window = [r for r in flipping if r["held"] >= dwell or r["switch"]]
+    window = flipping[flipping.index(window[0]):] if window else []
+    for before, after in zip(window, window[1:]):
+        results.expect("testbench", before["request"] != after["request"],
+                       "request %s in frames %d and %d, not flipping" % (after["request"], before["frame"], after["frame"]))
+    empty = [r for r in window if r["request"] is not None and r["held"] >= dwell and r["tokens"] == 0]
+    at_dwell = [r for r in empty if r["held"] == dwell]
+    model_switches = {r["frame"] + 1: r["request"] for r in rows if r["switch"]}
+    for r in empty:
+        results.expect("arb", not r["switch"], "model switches without a token in frame %d" % r["frame"])
+    for r in window:
+        if r["request"] is not None and r["held"] >= dwell and r["tokens"] >= 1:
+            results.expect("arb", r["switch"], "model keeps the strategy with a token in frame %d" % r["frame"])
+    frames = sorted(seen)
+    seen_switches = {f: seen[f] for prev, f in zip(frames, frames[1:]) if seen[f] != seen[prev]}
+    results.expect("arb", seen_switches == model_switches, "strategy switches at frames %s, model %s" % (
+        seen_switches, model_switches))
+    results.figure("dwell flip: %d votes past the dwell of %d frames with a request and an empty bucket (%d at the "
+                   "dwell boundary), switches at frames %s on the first token" % (
+                       len(empty), dwell, len(at_dwell), model_switches))
+    results.expect("testbench", len(empty) >= 10 and at_dwell, "too few flipping requests at the dwell with an empty "
+                   "bucket (%d, %d at the boundary)" % (len(empty), len(at_dwell)))
+    results.expect("testbench", len(model_switches) >= 2, "the token phase switched %d times" % len(model_switches))
+
+
+def check_reset_corner(checker, results):
+    releases = [c for c, tag, f in checker.events if tag == "RST" and f[0] == "1"]
+    lows = [c for c, tag, f in checker.events if tag == "RST" and f[0] == "0"]
+    pulses = []
+    for start, frame in sorted(checker.frames.items()):
+        # the epoch is one window after the first bit of the frame
+        epoch = start + 32 * 125 * frame["hop"]
+        pulses += [(start, epoch + 32 * record[4]) for record in frame["records"]]
+    cases = []
+    for low in lows:
+        release = min((c for c in releases if c > low), default=None)
+        if not results.expect("resets", release is not None, "reset at %d never released" % low):
+            continue
+        first = min((a for a in checker.apb if a[0] > release), default=None)
+        results.expect("resets", first is not None and first[0] == release + 2 and not first[5],
+                       "first transfer after the release at %d: %s, expected a register access completing at %d" % (
+                           release, first, release + 2))
+        due = [p for sent, p in pulses if sent < low < p]
+        results.expect("resets", due, "reset at %d falls while no received pulse is due" % low)
+        cases.append((low, len(due)))
+    results.figure("reset during stimulation: resets at %s with pulses still due at the implant, each followed by a "
+                   "transfer decoded in the first cycle after the release" % cases)
+
+
 def check_activity(checker, results):
     marks = marks_of(checker)
     edges = [(cycle, [int(x) for x in fields]) for cycle, tag, fields in checker.events if tag == "EDGES"]
@@ -1200,6 +1531,15 @@ def check_activity(checker, results):
     results.figure("activity: unit clock edges per 1000 cycles %s" % {
         order[u][2:]: round(1000.0 * counts[u] / cycles, 1) for u in range(11)})
     results.expect("activity", low <= 0.08, "activity %.2f %% above 8 %%" % (100 * low))
+
+    # workload
+    periods = {(checker.config.cfg("stim")["period"] >> (16 * s)) & 0xFFFF for s in range(8)}
+    sent = [f for c, f in checker.frames.items() if window[0][0] <= c <= window[-1][0] and f["type"] == 1]
+    select = checker.setup["select"]
+    rate = sum(len(f["records"]) for f in sent) * 64e6 / cycles / select
+    results.figure("activity: %d of %d channels selected, %.0f pulses per second per selected channel, "
+                   "period %s" % (select, checker.build.channel_count, rate, sorted(periods)))
+    results.expect("activity", periods == {35556}, "pulse periods %s, the workload needs 35556 (900 pps)" % periods)
 
 
 def yosys_flops(build, folder):
@@ -1328,17 +1668,28 @@ def main():
             check_zc(checker, results)
         if "telemetry" in checks:
             check_telemetry(checker, results)
+        if "telemetry_model" in checks:
+            check_telemetry_model(checker, results)
+        if "random_events" in checks:
+            check_random_events(checker, results)
+        if "swap_traversal" in checks:
+            check_swap_traversal(checker, results)
+        if "threshold_equal" in checks:
+            check_threshold_equal(checker, results)
+        if "dwell_flip" in checks:
+            check_dwell_flip(checker, results)
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc",
-                 "telemetry"}
+                 "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:
             results.expect("frames", stats.get("drops", 0) == 1, "%d drops, expected exactly the forced one" % stats.get("drops", 0))
         if "resets" in checks:
             results.expect("resets", stats.get("resets", 0) >= 2, "only %d resets seen" % stats.get("resets", 0))
+            check_reset_corner(checker, results)
     except Exception as error:  # a crash of the checker is a failure
         import traceback
         traceback.print_exc()

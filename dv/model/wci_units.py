@@ -412,8 +412,10 @@ class Scheduler:
             return None
         self.ready = False
         records = []
+        self.free_codes = []
         if active:
             records = self._interleave(window, cfg, max(period, 16 * spacing), spacing, limits)
+        self.free_codes.append(0)
         return records + [(1, 0, 0, 0, 0, 0, 0)]
 
     def _interleave(self, window, cfg, period, spacing, limits):
@@ -442,6 +444,8 @@ class Scheduler:
             if start >= window:
                 break
             clamped = min(code, self.code_limit[electrode], self.ceiling)
+            # code without the ceiling, for records computed after a clear of the lockout
+            self.free_codes.append(min(code, self.code_limit[electrode]))
             self.prev = (start, start + length)
             self.due[channel] += channel_period
             records.append(self._check((0, 1, electrode, width, gap, clamped, start), window, cfg, spacing,

@@ -1,12 +1,14 @@
 TOP_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv/tb/wci_tb_apb.sv \
-	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb.sv
+	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb_trace.sv dv/tb/wci_tb.sv
 TOP_RTL_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 TOP_MODEL_SOURCES := dv/model/wci_model.py dv/model/wci_regs.py $(wildcard dv/tests/cases/*.py)
 TOP_GEN := python3 dv/tests/cases/gen_top.py
 TOP_CHECK := python3 dv/model/check_top.py
+TOP_COMPARE := python3 dv/model/compare_trace.py
 TOP_FLIST_large ?= rtl/wci_large.f
 TOP_FLIST_small ?= rtl/wci_small.f
-TOP_SIM_ARGS := $(SIM_ARGS) +verilator+error+limit+200
+TOP_SIM_ARGS := $(SIM_ARGS) +verilator+error+limit+200 +verilator+seed+1
+TOP_LOGS := sim.log monitor.log link.log apb.log coverage.dat trace.txt
 
 # Simulation is slow next to the checks, so the first top-level test runs every simulation of the suite
 # in parallel and each test then checks its own logs. TOP_BATCH=0 runs one simulation per test.
@@ -35,7 +37,16 @@ TOP_LIST := \
 	activity:large:9000000 \
 	small-hop32:small:6000000 \
 	zc:large:6000000 \
-	telemetry:large:5000000
+	telemetry:large:5000000 \
+	corner-swap-mid-traversal:large:6000000 \
+	corner-threshold-equal:large:6000000 \
+	corner-dwell-flip:large:6000000 \
+	rand-large-1:large:8000000 \
+	rand-large-2:large:8000000 \
+	rand-large-3:large:8000000 \
+	rand-large-4:large:8000000 \
+	rand-small-1:small:8000000 \
+	rand-small-2:small:8000000
 
 top_name = $(word 1,$(subst :, ,$(1)))
 top_build = $(word 2,$(subst :, ,$(1)))
@@ -52,11 +63,14 @@ $(BUILD_DIR)/top-%/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
 
 # a run records the exit status of the simulation, the check decides
 define TOP_RUN
-$(BUILD_DIR)/$(1)/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(TOP_MODEL_SOURCES)
+$(BUILD_DIR)/$(1)/program.txt: $(TOP_MODEL_SOURCES)
 	@rm -rf $(BUILD_DIR)/$(1) && mkdir -p $(BUILD_DIR)/$(1)
 	@$(TOP_GEN) $(1) $(2) $(BUILD_DIR)/$(1)
+
+$(BUILD_DIR)/$(1)/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_DIR)/$(1)/program.txt
+	@rm -f $(addprefix $(BUILD_DIR)/$(1)/,$(TOP_LOGS))
 	@$(BUILD_DIR)/top-$(2)/Vwci_tb $(TOP_SIM_ARGS) +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage.dat \
-		+program=$(BUILD_DIR)/$(1)/program.txt \
+		+program=$(BUILD_DIR)/$(1)/program.txt +port_trace=$(BUILD_DIR)/$(1)/trace.txt \
 		+logdir=$(BUILD_DIR)/$(1) +max_cycles=$(3) > $(BUILD_DIR)/$(1)/sim.log 2>&1; \
 		echo $$$$? > $$@
 
@@ -67,6 +81,57 @@ test-top-$(1): $(if $(filter 1,$(TOP_BATCH)),top-runs,$(BUILD_DIR)/$(1)/sim.stat
 endef
 
 $(foreach entry,$(TOP_LIST),$(eval $(call TOP_RUN,$(call top_name,$(entry)),$(call top_build,$(entry)),$(call top_limit,$(entry)))))
+
+# The gates-open run repeats a test on the same binary and program with every unit clock gate forced
+# open. Its port trace must match the gated run, otherwise a busy_o term is missing.
+TOP_GATES := e2e-hop4 e2e-all-channel telemetry dr8-sleep e2e-small
+
+define TOP_GATES_RUN
+$(BUILD_DIR)/$(1)-gates-open/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_DIR)/$(1)/program.txt
+	@rm -rf $(BUILD_DIR)/$(1)-gates-open && mkdir -p $(BUILD_DIR)/$(1)-gates-open
+	@$(BUILD_DIR)/top-$(2)/Vwci_tb $(TOP_SIM_ARGS) +gates_open \
+		+verilator+coverage+file+$(BUILD_DIR)/$(1)-gates-open/coverage.dat \
+		+program=$(BUILD_DIR)/$(1)/program.txt +port_trace=$(BUILD_DIR)/$(1)-gates-open/trace.txt \
+		+logdir=$(BUILD_DIR)/$(1)-gates-open +max_cycles=$(3) > $(BUILD_DIR)/$(1)-gates-open/sim.log 2>&1; \
+		echo $$$$? > $$@
+
+# after a broken batch in the suite the test fails at once instead of starting every simulation again
+TESTS += test-gates-$(1)
+ifeq ($(TOP_BATCH),1)
+test-gates-$(1): $(if $(wildcard $(BUILD_DIR)/results/top-broken),,top-runs)
+	@test ! -f $(BUILD_DIR)/results/top-broken || { echo "top-level simulations did not run"; exit 1; }
+else
+test-gates-$(1): $(BUILD_DIR)/$(1)/sim.status $(BUILD_DIR)/$(1)-gates-open/sim.status
+endif
+	@tail -n 3 $(BUILD_DIR)/$(1)-gates-open/sim.log
+	@test "`cat $(BUILD_DIR)/$(1)-gates-open/sim.status`" = 0 || { echo "gates-open simulation failed"; exit 1; }
+	$(TOP_COMPARE) $(BUILD_DIR)/$(1)/trace.txt $(BUILD_DIR)/$(1)-gates-open/trace.txt
+endef
+
+$(foreach entry,$(filter $(addsuffix :%,$(TOP_GATES)),$(TOP_LIST)),$(eval $(call TOP_GATES_RUN,$(call top_name,$(entry)),$(call top_build,$(entry)),$(call top_limit,$(entry)))))
+TOP_RUNS += $(foreach name,$(TOP_GATES),$(BUILD_DIR)/$(name)-gates-open/sim.status)
+
+# The activity over the full 0.5 s workload takes too long for the suite and runs with make
+# activity-full, on a binary without coverage. Threads are left out because they run several times
+# slower than one thread while the other simulations of the machine take every core.
+ACTIVITY_FULL_LIMIT := 36000000
+ACTIVITY_FULL_VERILATOR := $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB))
+
+$(BUILD_DIR)/activity-bin/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
+	@mkdir -p $(dir $@)
+	$(ACTIVITY_FULL_VERILATOR) -f $(TOP_FLIST_large) $(MACRO_MODELS) $(TOP_TB_SOURCES) --top-module wci_tb \
+		--timescale 1ns/1ps -Mdir $(dir $@) -o Vwci_tb > $(dir $@)/build.log 2>&1 || \
+		(tail -n 40 $(dir $@)/build.log; exit 1)
+
+$(BUILD_DIR)/activity-full/program.txt: $(TOP_MODEL_SOURCES)
+	@rm -rf $(BUILD_DIR)/activity-full && mkdir -p $(BUILD_DIR)/activity-full
+	@$(TOP_GEN) activity-full large $(BUILD_DIR)/activity-full
+
+$(BUILD_DIR)/activity-full/sim.status: $(BUILD_DIR)/activity-bin/Vwci_tb $(BUILD_DIR)/activity-full/program.txt
+	@rm -f $(addprefix $(BUILD_DIR)/activity-full/,$(TOP_LOGS))
+	@$(BUILD_DIR)/activity-bin/Vwci_tb $(TOP_SIM_ARGS) +program=$(BUILD_DIR)/activity-full/program.txt \
+		+logdir=$(BUILD_DIR)/activity-full +max_cycles=$(ACTIVITY_FULL_LIMIT) \
+		> $(BUILD_DIR)/activity-full/sim.log 2>&1; echo $$? > $@
 
 .PHONY: top-runs
 top-runs: $(BUILD_DIR)/top-large/Vwci_tb $(BUILD_DIR)/top-small/Vwci_tb

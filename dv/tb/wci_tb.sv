@@ -96,6 +96,46 @@ module wci_tb;
       .pslverr_i(pslverr)
   );
 
+`ifdef WCI_GATE_LEVEL
+  // The netlist keeps none of the nets that the monitor reads. The release of the synchronized reset
+  // comes from a copy of the synchronizer, and the electrode faults are replayed from the monitor log
+  // of the RTL run of the same program.
+  logic [2:0] reset_stage_q;
+  logic release_q = 1'b0;
+  logic [31:0] fault_replay = '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_stage_q <= '0;
+    else reset_stage_q <= {reset_stage_q[1:0], 1'b1};
+  end
+
+  always @(negedge clk) begin
+    if (reset_stage_q[2] && !release_q) u_implant.release_cycle = longint'(cycle);
+    release_q <= reset_stage_q[2];
+  end
+
+  initial begin
+    string file_name;
+    string line;
+    int fd;
+    longint unsigned at;
+    logic [31:0] value;
+    if (!$value$plusargs("fault_log=%s", file_name)) begin
+      fail("no +fault_log given");
+    end else begin
+      fd = $fopen(file_name, "r");
+      if (fd == 0) fail($sformatf("cannot open the fault log %s", file_name));
+      // a change is logged at the falling edge after the rising edge that made it
+      while (fd != 0 && $fgets(line, fd) > 0) begin
+        if ($sscanf(line, "%d FAULT %h", at, value) == 2) begin
+          wait (cycle >= at);
+          fault_replay = value;
+        end
+      end
+    end
+  end
+`endif
+
   wci_tb_implant #(
       .ELECTRODES (ELECTRODE_COUNT),
       .SPACING_MIN(SPACING_MIN_TICKS)
@@ -103,7 +143,11 @@ module wci_tb;
       .clk_i        (clk),
       .link_data_i  (link_data),
       .link_active_i(link_active),
+`ifdef WCI_GATE_LEVEL
+      .fault_i      (fault_replay)
+`else
       .fault_i      (32'(u_dut.electrode_fault))
+`endif
   );
 
   wci_tb_bt u_bt (
@@ -112,6 +156,34 @@ module wci_tb;
   );
 
   wci_tb_monitor u_monitor (.clk_i(clk));
+
+  wci_tb_trace #(
+      .STRATEGY_W(STRATEGY_W)
+  ) u_trace (
+      .clk_i               (clk),
+      .paddr_i             (paddr),
+      .psel_i              (psel),
+      .penable_i           (penable),
+      .pwrite_i            (pwrite),
+      .prdata_i            (prdata),
+      .pready_i            (pready),
+      .pslverr_i           (pslverr),
+      .pdm_clk_i           (pdm_clk),
+      .tdm_bclk_i          (tdm_bclk),
+      .tdm_fsync_i         (tdm_fsync),
+      .link_data_i         (link_data),
+      .link_active_i       (link_active),
+      .irq_i               (irq),
+      .status_asleep_i     (status_asleep),
+      .status_stimulating_i(status_stimulating),
+      .status_lockout_i    (status_lockout),
+      .status_strategy_i   (status_strategy)
+  );
+
+  // every unit clock runs in every cycle, for comparison with the gated run
+`ifndef WCI_GATE_LEVEL
+  initial if ($test$plusargs("gates_open")) force u_dut.clk_enable = '1;
+`endif
 
   // watchdog
   longint unsigned max_cycles = 64'd20_000_000;
@@ -124,6 +196,7 @@ module wci_tb;
 
   function automatic void finish_test();
     u_monitor.close();
+    u_trace.close();
     $display("implant: %0d frames (%0d keepalive), %0d records, %0d bad", u_implant.frames,
              u_implant.keepalives, u_implant.records, u_implant.bad_frames);
     $display("apb: %0d transfers, at most %0d wait states", u_apb.transfers, u_apb.wait_states_max);
@@ -147,7 +220,11 @@ module wci_tb;
     if (mode == 1) begin
       u_apb.write(addr, data, 4'hF, 1'b0);
     end else if (mode == 2) begin
+`ifdef WCI_GATE_LEVEL
+      do @(negedge clk); while (!reset_stage_q[2]);
+`else
       do @(negedge clk); while (!u_dut.rst_n);
+`endif
       u_apb.write(addr, data, 4'hF, 1'b0);
     end
   endtask
@@ -178,9 +255,13 @@ module wci_tb;
     u_monitor.wait_tick("frame_start", 1);
     repeat (delay) @(negedge clk);
     u_monitor.mark("freeze");
+`ifdef WCI_GATE_LEVEL
+    fail("freeze_fft: the netlist has no unit clock to hold");
+`else
     force u_dut.unit_clk[UNIT_FFT] = 1'b0;
     repeat (length) @(negedge clk);
     release u_dut.unit_clk[UNIT_FFT];
+`endif
     u_monitor.mark("thaw");
   endtask
 
@@ -253,6 +334,10 @@ module wci_tb;
           count = $sscanf(line, "%s %d %d", command, a, b);
           u_monitor.wait_asleep(a[0], b);
         end
+        "wait_link": begin
+          count = $sscanf(line, "%s %d", command, a);
+          repeat (a) @(posedge link_active);
+        end
         "audio": begin
           count = $sscanf(line, "%s %s", command, text);
           u_pdm.load(text, 4);
@@ -277,7 +362,10 @@ module wci_tb;
           u_implant.spacing = b;
         end
         "widths": begin
+          // a line shorter than the format gives -1, so fewer widths are tried next
           count = $sscanf(line, "%s %d %d %d", command, a, b, c);
+          if (count < 0) count = $sscanf(line, "%s %d %d", command, a, b);
+          if (count < 0) count = $sscanf(line, "%s %d", command, a);
           u_implant.width_allowed.delete();
           u_implant.width_allowed.push_back(a);
           if (count > 2) u_implant.width_allowed.push_back(b);
@@ -369,9 +457,13 @@ module wci_tb;
     if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
     // Random initial state can leave the synchronized reset low with no edge, so the flops would not
     // be reset before the first clock edge. Hold it high until the pin reset gives it a falling edge.
+`ifdef WCI_GATE_LEVEL
+    #1 rst_n = 1'b0;
+`else
     force u_dut.rst_n = 1'b1;
     #1 rst_n = 1'b0;
     release u_dut.rst_n;
+`endif
     u_monitor.open(log_dir);
     u_implant.log_fd = $fopen({log_dir, "/link.log"}, "w");
     u_apb.log_fd = $fopen({log_dir, "/apb.log"}, "w");

@@ -67,13 +67,20 @@ module wci_tb_monitor (
 
   task automatic wait_tick(string name, int unsigned count);
     int unsigned target;
+`ifdef WCI_GATE_LEVEL
+    fail($sformatf("wait_tick %s: the netlist has no tick to count", name));
+`else
     if (!tick_count.exists(name)) tick_count[name] = 0;
     target = tick_count[name] + count;
     while (tick_count[name] < target) @(negedge clk_i);
+`endif
   endtask
 
   task automatic wait_asleep(logic value, int unsigned timeout);
     int unsigned waited = 0;
+`ifdef WCI_GATE_LEVEL
+    fail("wait_asleep: the netlist has no tick to watch");
+`else
     while (u_tick().asleep !== value) begin
       @(negedge clk_i);
       waited++;
@@ -82,17 +89,22 @@ module wci_tb_monitor (
         break;
       end
     end
+`endif
   endtask
 
+`ifndef WCI_GATE_LEVEL
   function automatic wci_tick_t u_tick();
     return wci_tb.u_dut.tick;
   endfunction
+`endif
 
   function automatic void count_tick(string name);
     if (!tick_count.exists(name)) tick_count[name] = 0;
     tick_count[name]++;
   endfunction
 
+  // the probes below read nets of the RTL that the netlist does not keep
+`ifndef WCI_GATE_LEVEL
   // gated clock edges per unit
   for (genvar unit = 0; unit < UNIT_COUNT; unit++) begin : g_edges
     always @(posedge wci_tb.u_dut.unit_clk[unit]) unit_edges[unit]++;
@@ -243,5 +255,6 @@ module wci_tb_monitor (
     fault_q <= wci_tb.u_dut.electrode_fault;
     irq_q <= wci_tb.u_dut.irq_o;
   end
+`endif
 
 endmodule

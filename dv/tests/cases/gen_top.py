@@ -586,15 +586,17 @@ def t_dr8(test):
     test.setup["checks"] += ["chain", "sleep"]
 
 
-def t_activity(test):
+def t_activity(test, window_ms=80):
     standard_setup(test, hop=16, select=8)
-    test.field("stim", "period", sum(int(16 * 16000 / 900) << (16 * s) for s in range(8)))
+    # 900 pulses per second under every strategy, in sixteenths of a 0.5 us tick
+    period = round(16 * 2_000_000 / 900)
+    test.field("stim", "period", sum(period << (16 * s) for s in range(8)))
     test.flush("stim")
     test.commit()
-    test.audio(concat(silence(0.002), speech_mix(test, 0.095, 0.3)))
+    test.audio(concat(silence(0.002), speech_mix(test, (window_ms + 15) / 1000, 0.3)))
     test.wait_ms(10)
     test.mark("activity_start")
-    test.wait_ms(80)
+    test.wait_ms(window_ms)
     test.mark("activity_end")
     test.setup["checks"] += ["chain", "activity"]
 
@@ -619,6 +621,7 @@ TESTS = {
     "dr7-width-commit": (t_dr7, 28),
     "dr8-sleep": (t_dr8, 29),
     "activity": (t_activity, 30),
+    "activity-full": (lambda t: t_activity(t, window_ms=500), 34),
     "small-hop32": (t_small_hop32, 31),
     "zc": (t_zc, 32),
     "telemetry": (t_telemetry, 33),
