@@ -77,6 +77,16 @@ synth:
 pnr:
 	$(ORFS) finish
 
+# reads a finished layout below SYN_WORK and writes only the log of its own run below BUILD_DIR
+.PHONY: pnr-report
+pnr-report:
+	@mkdir -p $(abspath $(BUILD_DIR))/pnr-report
+	$(ORFS) run RUN_SCRIPT=$(abspath syn/pnr_report.tcl) LOG_DIR=$(abspath $(BUILD_DIR))/pnr-report \
+		RUN_LOG_NAME_STEM=$(SYN_TOP)_$(SYN_BUILD)
+
+# gate-level checks of the synthesized netlist
+include dv/gl/gl.mk
+
 # formal proofs
 FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
@@ -100,6 +110,12 @@ $(FORMAL_TARGETS): formal-%:
 .PHONY: mutants
 mutants:
 	python3 dv/mutants/run.py --jobs 6 --out $(BUILD_DIR)/mutants
+
+# activity over the full 0.5 s workload, outside make test
+.PHONY: activity-full
+activity-full: $(BUILD_DIR)/activity-full/sim.status
+	@tail -n 6 $(BUILD_DIR)/activity-full/sim.log
+	$(TOP_CHECK) activity-full large $(BUILD_DIR)/activity-full `cat $<`
 
 # coverage
 COVERAGE ?= 1

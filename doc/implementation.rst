@@ -80,6 +80,8 @@ Both targets call the flow with ``syn/config.mk`` and write below ``SYN_WORK``.
      - synthesizes the small build
    * - ``make pnr``
      - runs the flow from synthesis to the final report (floorplan, placement, clock tree, routing)
+   * - ``make pnr-report SYN_TOP=wci_fft``
+     - checks a finished layout of that top against the sign-off criteria (see Layout report)
 
 .. list-table::
    :header-rows: 1
@@ -111,6 +113,42 @@ memory by ``repair_design -pre_placement`` before timing, because the synchroniz
 logic in several units and its fanout of thousands of pins gives hundreds of nanoseconds of slew until it
 is buffered.
 The netlist on disk is not changed. Wires have no parasitics, so the slack is optimistic by the wire delay.
+
+Layout report
+-------------
+
+``make pnr-report`` reads a layout that ``make pnr`` has finished below ``SYN_WORK``, with the same
+``SYN_TOP``, ``SYN_BUILD`` and ``SYN_WORK``. It runs ``syn/pnr_report.tcl`` in OpenROAD through the flow
+and writes nothing below ``SYN_WORK``. Its own log is ``pnr-report/<top>_<build>.log`` below
+``BUILD_DIR``. The script loads ``6_final.odb`` with ``6_final.sdc`` and the extracted parasitics
+``6_final.spef``, propagates the clock as the final report does, and reads the flow's metrics files
+``5_2_route.json`` and ``6_report.json``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Source
+     - Pass criterion
+   * - Unrouted nets
+     - nets of two or more pins without a wire in ``6_final.odb``
+     - none
+   * - Router DRC violations
+     - ``detailedroute__route__drc_errors``
+     - none
+   * - Worst setup and hold slack, slow and fast corner
+     - OpenSTA on the routed design, per corner
+     - not negative
+   * - Total negative slack and failing endpoints, per corner and check
+     - sum over the endpoints with negative slack
+     - reported
+   * - Instance area and count (standard cells, macros)
+     - ``finish__design__instance__*``
+     - reported
+
+The target fails when a file or a metric is missing or is not a number, when a pass criterion is missed,
+and when the worst setup or hold slack over both corners differs by more than 1 ps from the flow's own
+figure in ``6_report.json``, which would mean that the script timed other data than the final report.
 
 Constraints
 ===========
@@ -456,6 +494,112 @@ floorplan``). All three supply pins of both macros are connected. Run by hand on
 ``check_power_grid -net VDD`` reports 93 short Metal1 rail pieces beside the macros that no strap reaches.
 They must be checked again after placement, because a cell placed on such a piece would be unpowered.
 
+Gate-level checks
+=================
+
+Two targets check the synthesized netlist (``1_2_yosys.v`` below ``SYN_WORK``) of the build given by
+``GL_BUILD`` (``large`` or ``small``). When the netlist is missing or older than the RTL, the target runs
+``make synth`` for that build first, so the netlist and the RTL reference come from the same sources.
+Neither target is part of CI.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Check
+   * - ``make gl-test GL_BUILD=large``
+     - e2e-hop16 on the netlist, port trace equal to the RTL run in every cycle
+   * - ``make gl-test GL_BUILD=small``
+     - e2e-small on the netlist, port trace equal to the RTL run in every cycle
+   * - ``make gl-reset GL_BUILD=large``, ``make gl-reset GL_BUILD=small``
+     - netlist started from X in Icarus, every control output known after reset
+
+Top-level test on the netlist
+-----------------------------
+
+The top-level testbench is built by Verilator around the netlist with ``WCI_GATE_LEVEL`` defined. The
+standard cells are modelled from the typical Liberty file, which Yosys reads with ``read_liberty
+-ignore_miss_func`` and writes out as Verilog. The Liberty model of ``sg13g2_lgcp_1`` is a state table that
+Yosys drops, so ``dv/gl/sg13g2_lgcp_1.sv`` models the cell as the latch of ``wci_clock_gate``. The SRAM
+macros use the models in ``dv/lib``.
+
+The netlist has none of the nets that the monitors read. ``WCI_GATE_LEVEL`` leaves those probes out, takes
+the reset release for the hold-off check of the implant model from a copy of the reset synchronizer in the
+testbench, and replays the electrode faults from the monitor log of the RTL run. Program commands that
+need internal nets (``wait_tick``, ``wait_asleep``, ``freeze_fft``) fail in this build.
+
+The whole test program runs first on the RTL testbench and then on the netlist. Both runs must end
+without an implant, APB or assertion error, and ``dv/model/compare_trace.py`` must find the two port
+traces equal in every cycle. The model comparison of ``check_top.py`` needs the monitor log, so it is not
+run on the netlist.
+
+Both runs start with every register and memory at zero (``+verilator+rand+reset+0``). The decimators of
+``wci_pdm`` are not reset, so the first microphone samples after reset are computed from the start state.
+These samples reach the wake decision, the FFT history and the level trackers, and two RTL runs of
+e2e-hop16 from different random states already differ on the link from the first stimulation frame on
+(cycle 224,010), so runs from random state cannot be compared cycle by cycle.
+
+Each build was run once, with netlists synthesized from the same sources as the RTL reference. Neither
+test sets an electrode fault, so the replayed fault input stays at zero. Building the gate-level testbench
+takes about 20 minutes and each run about 4 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Test
+     - Cycles
+     - Frames (records)
+     - Result
+   * - large
+     - e2e-hop16
+     - 4,745,352
+     - 73 (543)
+     - pass, traces equal over 241,125 lines
+   * - small
+     - e2e-small
+     - 4,737,808
+     - 140 (528), one keepalive
+     - pass, traces equal over 240,133 lines
+
+Reset check
+-----------
+
+``dv/gl/wci_gl_reset_tb.sv`` runs the netlist in Icarus with the cell models of the PDK
+(``libs.ref/sg13g2_stdcell/verilog``, compiled with ``-gno-specify``). Every flop, latch and SRAM word
+starts as X. ``rst_ni`` is held low for 8 cycles with every input at 0. An APB read of ID starts in the
+first cycle after the synchronizer releases, followed by reads of BUILD and STATUS. Each must return the
+reset value of the register map without PSLVERR within 16 cycles. From the second read on, for 3,000
+cycles, ``pready_o``, ``pslverr_o``, ``irq_o``, ``link_active_o``, ``link_data_o``, ``pdm_clk_o``,
+``tdm_bclk_o``, ``tdm_fsync_o`` and every ``status_*`` output are checked at every falling edge, and the
+test fails on any X or Z.
+
+The check window ends before the first microphone sample, which appears about 4,040 cycles after release.
+That sample comes from the decimator state that is not reset, so it is X in this simulation, the wake flag
+of ``wci_fe`` becomes X, and ``status_asleep_o`` is X from about 4,080 cycles after release in both builds.
+In silicon the state is random, and a loud first sample can wake the analysis path after reset.
+
+Both builds pass. Every read completed with no wait state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ID
+     - BUILD
+     - STATUS
+     - Outputs known
+   * - large
+     - 0x57430100
+     - 0x8816162E
+     - 0x00000001
+     - pass
+   * - small
+     - 0x57430100
+     - 0x44101011
+     - 0x00000001
+     - pass
+
 Not run
 =======
 
@@ -467,6 +611,6 @@ The following steps were not run, and a release still needs them:
 * Layouts of the units that contain SRAM macros, so the macro grid has not been placed and routed.
 * Hold timing. Synthesis times setup only, with ideal clocks, so hold at the fast corner is known only
   from layouts.
-* The top-level test on the synthesized netlist and the reset check that starts the netlist from X in
-  Icarus.
+* Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
+  use the synthesized netlist with zero-delay cell models.
 * KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.
