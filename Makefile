@@ -130,4 +130,4 @@ COVERAGE_RUNS := \
 .PHONY: coverage
 coverage:
 	@python3 dv/coverage/coverage.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage \
-		--tests "$(TESTS)" $(COVERAGE_RUNS)
+		--tests "$(filter-out test-gates-%,$(TESTS))" $(COVERAGE_RUNS)

@@ -39,7 +39,9 @@ the printed report (``summary.txt``). The script fails without a result when:
 * a line of a data file cannot be parsed;
 * an exclusion has no reason, names a missing file, or matches no coverage point.
 
-A failing test is left out of the merge and named in the report. Its data file may be missing or
+The gates-open runs (``test-gates-<name>``) are left out of the merge, because their unit clocks are
+forced on, which the product never does. A failing test is left out of the merge and named in the
+report. Its data file may be missing or
 partial, because a simulation that ends with ``$fatal`` writes none.
 
 Only files under ``rtl/`` are counted. The testbenches, the SRAM macro models in ``dv/lib`` and the
