@@ -140,7 +140,8 @@ Results
 =======
 
 The figures below come from ``make coverage`` after a complete ``make test`` in a clean clone, in which
-all 34 tests passed (12 unit tests and 22 top-level tests). The merge read 57 data files.
+all 48 tests passed (12 unit tests, 31 top-level tests and 5 gates-open comparisons). The merge read 66
+data files.
 
 .. list-table::
    :header-rows: 1
@@ -161,29 +162,29 @@ all 34 tests passed (12 unit tests and 22 top-level tests). The merge read 57 da
      - 69 / 70
      - 98.6%
    * - env
-     - 421 / 440
-     - 95.7%
+     - 436 / 440
+     - 99.1%
      - 100 / 100
      - 100.0%
    * - fe
-     - 187 / 195
-     - 95.9%
-     - 66 / 66
+     - 154 / 158
+     - 97.5%
+     - 52 / 52
      - 100.0%
    * - feat
      - 144 / 147
      - 98.0%
-     - 39 / 44
-     - 88.6%
+     - 42 / 44
+     - 95.5%
    * - fft
      - 463 / 464
      - 99.8%
      - 94 / 94
      - 100.0%
    * - lib
-     - 32 / 32
-     - 100.0%
-     - 14 / 14
+     - 77 / 81
+     - 95.1%
+     - 30 / 30
      - 100.0%
    * - link
      - 231 / 232
@@ -191,14 +192,14 @@ all 34 tests passed (12 unit tests and 22 top-level tests). The merge read 57 da
      - 93 / 94
      - 98.9%
    * - map
-     - 190 / 192
-     - 99.0%
-     - 68 / 68
+     - 221 / 221
+     - 100.0%
+     - 74 / 74
      - 100.0%
    * - pdm
-     - 147 / 149
-     - 98.7%
-     - 72 / 72
+     - 108 / 108
+     - 100.0%
+     - 58 / 58
      - 100.0%
    * - sel
      - 223 / 224
@@ -221,15 +222,16 @@ all 34 tests passed (12 unit tests and 22 top-level tests). The merge read 57 da
      - 48 / 48
      - 100.0%
    * - All of ``rtl/``
-     - 3,080 / 3,121
-     - 98.7%
-     - 943 / 950
+     - 3,099 / 3,121
      - 99.3%
+     - 940 / 944
+     - 99.6%
 
-Eight lines were excluded. Both targets are met for the RTL as a whole. Only wci_feat is below 90% on
-its own branches. The feature clamp (line 46), the saturation of the level trackers at full scale
-(lines 179 and 185) and at zero (line 187) are never reached, and the plane stream is never stalled by
-``plane_ready_i`` (line 294).
+Eight lines were excluded. Both targets are met for the RTL as a whole and for every unit on its own.
+In wci_feat the clamp arms of ``clamp_feature`` (lines 44 to 47) are counted as never taken, although
+the unit test drives the tilt and the mean SNR past both limits and checks the clamped values. Why the
+coverage data shows them unreached has not been found. The upper clamp of the low level tracker cannot be reached, because that tracker only rises
+towards a value below its ceiling.
 
 All 11 cover points were hit: ``table_wait_c``, ``commit_asleep_c``, ``channel_skip_c``,
 ``wake_above_c``, ``last_taken_c``, ``overflow_event_c``, ``bin_stall_c``, ``sample_held_c``,
@@ -246,24 +248,18 @@ The lines that were not reached:
      - 289, 367
    * - ``rtl/env/wci_env.sv``
      - 434 to 435
-   * - ``rtl/env/wci_env_gain_rom.sv``
-     - 29, 65, 83, 90 to 95, 97 to 101, 125 (table entries)
    * - ``rtl/env/wci_env_log.sv``
      - 196 to 197
    * - ``rtl/fe/wci_fe.sv``
-     - 206 to 209
-   * - ``rtl/fe/wci_fe_preemph.sv``
-     - 114 to 117
+     - 207 to 210
    * - ``rtl/feat/wci_feat.sv``
      - 44 to 45, 47
    * - ``rtl/fft/wci_fft_window_rom.sv``
      - 84
+   * - ``rtl/lib/wci_da_filter.sv``
+     - 133 to 136
    * - ``rtl/link/wci_link_telemetry.sv``
      - 192
-   * - ``rtl/map/wci_map.sv``
-     - 274, 326
-   * - ``rtl/pdm/wci_pdm_halfband.sv``
-     - 133 to 134
    * - ``rtl/sel/wci_sel.sv``
      - 203
    * - ``rtl/stim/wci_stim_checker.sv``

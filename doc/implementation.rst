@@ -220,25 +220,25 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 145,682
+     - 145,858
      - ``make synth``
    * - Area, standard cells
-     - 2.57 mm²
+     - 2.61 mm²
      - ``make synth``
    * - Area, SRAM macros (2 x 256x48, 8 x 512x32)
      - 0.78 mm²
      - ``make synth``
    * - Flops
-     - 24,793
+     - 25,020
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
      - 551
      - ``make synth``
    * - Worst setup slack, slow corner
-     - +3.760 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
+     - +3.491 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
      - ``make synth``
    * - Worst register-to-register slack, slow corner
-     - +4.078 ns (FFT buffer SRAM to the butterfly difference register)
+     - +4.123 ns (FFT buffer SRAM to the frame overflow flag of ``wci_fft``)
      - ``make synth``
    * - Total negative slack, slow corner
      - 0 ns
@@ -264,10 +264,10 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 153,415
+     - 149,824
      - ``make synth SYN_BUILD=small``
    * - Flops
-     - 32,205
+     - 32,454
      - ``make synth SYN_BUILD=small``
    * - Clock gates
      - 981
@@ -276,10 +276,10 @@ Small build
      - 2 x 256x48
      - ``make synth SYN_BUILD=small``
    * - Worst setup slack, slow corner
-     - +3.908 ns (``pdm_data_i`` to a CIC integrator)
+     - +3.854 ns (``pdm_data_i`` to a CIC integrator)
      - ``make synth SYN_BUILD=small``
    * - Worst register-to-register slack, slow corner
-     - +4.602 ns (FFT buffer SRAM to ``wci_fft``)
+     - +4.451 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
      - ``make synth SYN_BUILD=small``
 
 The small build has more flops than the large one, because its tree images are kept in flops.
@@ -308,15 +308,15 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_pdm``
      - 2,613
      - 1,564
-     - 260,889
+     - 269,142
    * - ``wci_fe``
-     - 789
+     - 809
      - 0
-     - 150,873
+     - 148,830
    * - ``wci_fft``
      - 3,117
      - 2,560
-     - 439,968
+     - 451,994
    * - ``wci_env``
      - 3,464
      - 1,950
@@ -324,11 +324,11 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_feat``
      - 952
      - 0
-     - 192,063
+     - 198,918
    * - ``wci_tree``
      - 1,119
      - 0
-     - 795,988
+     - 794,668
    * - ``wci_arb``
      - 165
      - 0
@@ -338,13 +338,13 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - 720
      - 192,228
    * - ``wci_map``
-     - 5,575
+     - 5,782
      - 5,276
-     - 415,760
+     - 430,529
    * - ``wci_stim``
      - 2,397
      - 0
-     - 286,041
+     - 283,426
    * - ``wci_link``
      - 742
      - 0
@@ -354,7 +354,7 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - 0
      - 
    * - total
-     - 24,793
+     - 25,020
      - 13,852
      -
 
@@ -363,7 +363,9 @@ Units alone
 
 Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, under the port budget given
 in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
-of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit.
+of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. The rows of ``wci_pdm``, ``wci_fe`` and
+``wci_map`` were renewed after their last RTL change. The other rows are from an earlier run, and the only
+later edits of those units are lint sinks, which have no load.
 
 .. list-table::
    :header-rows: 1
@@ -383,19 +385,19 @@ of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit.
      - 8.579
      - 5.872
    * - ``wci_pdm``
-     - 16,350
+     - 16,204
      - 2,613
-     - 9.455
-     - 6.700
-     - 9.910
-     - 5.247
+     - 8.903
+     - 6.711
+     - 9.948
+     - 5.087
    * - ``wci_fe``
-     - 12,026
-     - 789
-     - 6.827
-     - 3.785
-     - 10.002
-     - 5.426
+     - 11,944
+     - 809
+     - 7.487
+     - 3.564
+     - 9.989
+     - 5.424
    * - ``wci_fft``
      - 15,890
      - 3,117
@@ -439,11 +441,11 @@ of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit.
      - 9.790
      - 4.803
    * - ``wci_map``
-     - 14,114
-     - 5,575
-     - 8.456
-     - 5.117
-     - 9.433
+     - 14,712
+     - 5,782
+     - 8.913
+     - 5.310
+     - 9.168
      - 4.732
    * - ``wci_stim``
      - 17,707
@@ -463,7 +465,14 @@ of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit.
 Layout
 ------
 
+The block is past 40,000 cells, so it is laid out unit by unit with ``make pnr SYN_TOP=wci_<unit>``,
+from the same ``syn/config.mk`` and ``syn/constraint.sdc``. The paths between units are timed only by
+``make synth`` of the whole block.
+
 ``wci_arb`` was laid out with ``make pnr SYN_TOP=wci_arb`` on a core of 72,400 µm² at 35 % utilization.
+That layout was made before the lint sink of ``wci_arb`` named its unused fields one by one. The sink has
+no load, so the netlist is not expected to change, but the layout has not been repeated on the current
+RTL.
 
 .. list-table::
    :header-rows: 1
@@ -487,6 +496,44 @@ Layout
 
 Every net is routed with no router DRC violation. The worst hold slack of the final layout is +0.19 ns at
 the fast corner, and there are no slew or capacitance violations.
+
+``wci_env``, ``wci_stim`` and ``wci_fft`` (with its two SRAM macros and the macro power grid) were
+taken through placement, clock tree synthesis and global routing, and were stopped in the first
+iterations of detailed routing, when the layouts could not finish in the time that was left on a shared
+machine. The figures below are the flow's metrics after global routing, with parasitics estimated from
+the global routes, worst over both corners. They are not sign-off figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Setup slack after clock tree
+     - Setup slack after global routing
+     - Hold slack after global routing
+   * - ``wci_env``
+     - 24,997
+     - +0.82 ns
+     - +0.85 ns
+     - +0.21 ns
+   * - ``wci_stim``
+     - 18,798
+     - +2.13 ns
+     - +1.32 ns
+     - +0.20 ns
+   * - ``wci_fft``
+     - 20,411
+     - +2.55 ns
+     - +1.32 ns
+     - +0.20 ns
+
+Both sums of negative slack were 0 at every stage. The detailed router reported about 9,000 to 16,000
+open violations at the end of its first iteration for each unit, which is usual that early, and no
+iteration finished.
+
+The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
+underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
+routing for that unit alone, and its antennas are repaired after detailed routing.
 
 The macro power grid was built in a floorplan of ``wci_fft``, made with the flow's own target
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=<dir> DESIGN_NAME=wci_fft
@@ -533,15 +580,17 @@ without an implant, APB or assertion error, and ``dv/model/compare_trace.py`` mu
 traces equal in every cycle. The model comparison of ``check_top.py`` needs the monitor log, so it is not
 run on the netlist.
 
-Both runs start with every register and memory at zero (``+verilator+rand+reset+0``). The decimators of
-``wci_pdm`` are not reset, so the first microphone samples after reset are computed from the start state.
-These samples reach the wake decision, the FFT history and the level trackers, and two RTL runs of
-e2e-hop16 from different random states already differ on the link from the first stimulation frame on
-(cycle 224,010), so runs from random state cannot be compared cycle by cycle.
+Both runs start with every register and memory at zero (``+verilator+rand+reset+0``), so the datapath
+registers that are not reset start equal in both. Before the half-band and pre-emphasis lines and the
+previous samples of the beamformer were reset, two RTL runs of e2e-hop16 from different random states
+differed on the link from the first stimulation frame on, because the first microphone samples after
+reset came from the start state. Runs from random state have not been compared since that change.
 
-Each build was run once, with netlists synthesized from the same sources as the RTL reference. Neither
+Each build was run with netlists synthesized from the same sources as the RTL reference. The large build
+was run again after the half-band and pre-emphasis lines and the beamformer's previous samples were
+reset, with the same figures. The small build has only been run before that change. Neither
 test sets an electrode fault, so the replayed fault input stays at zero. Building the gate-level testbench
-takes about 20 minutes and each run about 4 minutes.
+takes about 20 minutes and each run about 4 minutes on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -569,15 +618,14 @@ Reset check
 (``libs.ref/sg13g2_stdcell/verilog``, compiled with ``-gno-specify``). Every flop, latch and SRAM word
 starts as X. ``rst_ni`` is held low for 8 cycles with every input at 0. An APB read of ID starts in the
 first cycle after the synchronizer releases, followed by reads of BUILD and STATUS. Each must return the
-reset value of the register map without PSLVERR within 16 cycles. From the second read on, for 3,000
+reset value of the register map without PSLVERR within 16 cycles. From the second read on, for 16,000
 cycles, ``pready_o``, ``pslverr_o``, ``irq_o``, ``link_active_o``, ``link_data_o``, ``pdm_clk_o``,
 ``tdm_bclk_o``, ``tdm_fsync_o`` and every ``status_*`` output are checked at every falling edge, and the
 test fails on any X or Z.
 
-The check window ends before the first microphone sample, which appears about 4,040 cycles after release.
-That sample comes from the decimator state that is not reset, so it is X in this simulation, the wake flag
-of ``wci_fe`` becomes X, and ``status_asleep_o`` is X from about 4,080 cycles after release in both builds.
-In silicon the state is random, and a loud first sample can wake the analysis path after reset.
+The window of 16,000 cycles holds the first four microphone sample periods, so the first samples, wake
+decisions and the sleep state that follows them are checked as well. The half-band and pre-emphasis lines
+and the beamformer's previous samples are reset, so no unknown value reaches them from the decimators.
 
 Both builds pass. Every read completed with no wait state.
 
@@ -605,10 +653,11 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* ``make pnr`` of the whole block. The large build has about 146,000 cells, well past the 40,000 at which
-  the flow has to run unit by unit (``make pnr SYN_TOP=wci_<unit>``) or at reduced sizes. Of the units,
-  only ``wci_arb`` was laid out, and ``wci_fft`` was taken to its floorplan.
-* Layouts of the units that contain SRAM macros, so the macro grid has not been placed and routed.
+* A finished layout of any unit but ``wci_arb``. ``wci_env``, ``wci_stim`` and ``wci_fft`` stopped in
+  detailed routing, the other units of the large build were not started, and no unit of the small build
+  was laid out. ``make pnr-report`` has therefore not been run on a finished layout.
+* A routed SRAM macro grid. ``wci_fft`` has its macros placed and its grid built, but not routed, and
+  ``wci_tree`` was not started.
 * Hold timing. Synthesis times setup only, with ideal clocks, so hold at the fast corner is known only
   from layouts.
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks

@@ -112,7 +112,9 @@ was neither committed nor run, fell on two lines that fed only assertions. Those
 into the simulation-only block beside the assertions they feed, where the other units keep theirs,
 and the committed rows were drawn on that version.
 
-All 30 rows build, and 15 of them are control rows.
+All 30 rows build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
+clone, 27 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
+survived as a known issue. The run took 541 s of wall time with six jobs.
 
 .. list-table::
    :header-rows: 1

@@ -6,8 +6,7 @@ GL_LIMIT := $(call top_limit,$(filter $(GL_TEST):%,$(TOP_LIST)))
 GL_MICS_large := 2
 GL_MICS_small := 1
 
-# Both runs start from zero state. The first microphone samples after reset come from decimator state
-# that is not reset, so from random state the two runs would differ from the first stimulation frame on.
+# Both runs start from zero state, so the datapath registers that are not reset start equal in both.
 GL_SIM_ARGS := +verilator+rand+reset+0 +verilator+error+limit+200
 
 GL_DIR := $(BUILD_DIR)/gl-$(GL_BUILD)

@@ -43,7 +43,8 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
   host override.
 - n-of-m (4 to 12) or all-channel selection, zero-crossing timing on four apical channels, and a
   channel mask from electrode faults through the electrode map.
-- Loudness-growth mapping with T and C levels, volume, sensitivity and crossfade blending.
+- Loudness-growth mapping with T and C levels, volume, sensitivity and crossfade blending, pipelined on
+  one multiplier that takes a product in every cycle across records.
 - Interleaved pulse scheduling within the pulse budget and charge limits, with an independent checker
   that ramps stimulation down to a lockout on a violation.
 - Forward framer with CRC-16-CCITT on a fixed slot grid, counted drops, keepalives, and a back-telemetry
@@ -61,13 +62,23 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
 | `dv/` | Python reference model, top-level testbench, unit testbenches, mutants, formal proofs |
 | `doc/` | Interface specification, architecture, design review, verification and implementation notes |
 | `sw/` | C register header `wci_regs.h` |
-| `syn/` | Constraints, flow configuration, elaboration and lint waivers |
+| `syn/` | Constraints, flow configuration, elaboration, lint waivers and the layout report |
 
 ## Build and test
 
 The test command is `make lint elab test coverage formal mutants` (what `.ci/run` calls). It needs Verilator 5, slang, Yosys
-with `read_slang`, Verible and Python 3 with NumPy and SciPy. `make synth` and `make pnr` run the
-OpenROAD flow and are not part of CI.
+with `read_slang`, Verible and Python 3 with NumPy and SciPy. The release targets run outside CI:
+`make synth` (the whole block), `make pnr SYN_TOP=wci_<unit>` and `make pnr-report`, `make gl-test` and
+`make gl-reset` (the synthesized netlist), and `make activity-full` (the 0.5 s activity workload).
+
+The block has about 146,000 cells, past the 40,000 cells that one layout in the flow can take, so it is
+laid out unit by unit from one `syn/config.mk` and `syn/constraint.sdc`. The paths between units are
+timed by `make synth` of the whole block.
+
+## Status
+
+This is a pre-release. The RTL of both builds is complete and every feature above is in it, but the
+layouts that release 1.0 needs have not been finished (see the known issues).
 
 ## Measured results
 
@@ -75,22 +86,26 @@ OpenROAD flow and are not part of CI.
 |---|---|---|---|
 | Latency, last sample of a frame to the first record bit (large, 8 trees of depth 10, 22 channels, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles | `test-top-latency` |
 | Channel level error, bands within 60 dB of full scale | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
-| Enabled flop-cycles | at most 8 % | 1.80 % over 80 ms | `test-top-activity` |
+| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second | at most 8 % over 0.5 s | 1.48 % over 0.5 s (9.32 % with gated rows counted at their parent clock) | `activity-full` |
+| Enabled flop-cycles, same workload over 80 ms | | 1.48 % (9.32 % with gated rows counted at their parent clock) | `test-top-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
-| Worst setup slack at the slow corner, large build, before placement | 0 ns or more at 64 MHz | +3.76 ns | `synth` |
-| Cells, flops and standard-cell area, large build | | 145,682 cells, 24,793 flops, 2.57 mm2 plus 0.78 mm2 of SRAM | `synth` |
-| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 98.7 % of lines, 99.3 % of branches, 11 of 11 cover points | `coverage` |
-| Mutants killed | 30 rows, at most two waived | 28 killed, 2 waived as proven equivalent | `mutants` |
+| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.49 ns large, +3.85 ns small | `synth` |
+| Cells, flops and area, large build | | 145,858 cells, 25,020 flops, 2.61 mm2 plus 0.78 mm2 of SRAM | `synth` |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | wci_arb only, before its last lint-sink edit | `pnr`, `pnr-report` |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | large passes (e2e-hop16, traces equal over 4,745,352 cycles). Small passed (e2e-small) before the last change to wci_pdm and wci_fe | `gl-test` |
+| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
+| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.3 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
+| Mutants | 30 rows, at most two waived | 27 killed, 2 waived as proven equivalent, 1 equivalent survivor (m32) listed as a known issue | `mutants` |
 | Formal proofs (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
-| The activity figure is measured over 80 ms, not the 0.5 s of the target workload | Simulation time in CI. The 12,298 flops behind row and table gates are counted idle in that window, and counting them at their parent clock gives 9.92 % |
-| Layout was run for wci_arb alone | The block has about 146,000 cells, past the 40,000-cell limit for one layout, so `make pnr` must run unit by unit (`SYN_TOP=wci_<unit>`), and the units with SRAM macros were not laid out |
-| The synthesized netlist has not been run through a top-level test or the Icarus check from unknown state | Not built yet |
-| wci_map handles one record at a time on one multiplier (8 cycles a record, 12 in a crossfade) | Above the architecture's 90-cycle line for arb, sel and map in all-channel mode. The frame is still ready 1,280 cycles after its boundary, against the slot at 2,400 |
-| wci_feat branch coverage is below 90 % (feature clamps, tracker saturation, a stalled plane stream) | No test drives features to their limits yet |
+| Only wci_arb has a finished layout, made before a lint-sink edit of that unit | wci_env, wci_stim and wci_fft met setup and hold after global routing and were stopped in detailed routing when time ran out. The other units of the large build and every unit of the small build were not started |
+| In all-channel mode, frames with a crossfade take about 110 cycles through sel and map | Above the 90 cycles that the latency budget of the architecture gives arb, sel and map. wci_map takes 5 cycles a record in a crossfade (3 without), on one multiplier. The frame is ready 1,234 cycles after its boundary, against its slot at 2,400 |
+| Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`), and the two waivers allowed are already taken by m05 and m29 |
+| The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
+| The reference model has no image-error or FFT-overflow interrupt | The random-configuration tests enable only the other interrupts and compare IRQ_STATUS under a mask |
