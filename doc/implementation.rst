@@ -586,9 +586,9 @@ previous samples of the beamformer were reset, two RTL runs of e2e-hop16 from di
 differed on the link from the first stimulation frame on, because the first microphone samples after
 reset came from the start state. Runs from random state have not been compared since that change.
 
-Each build was run with netlists synthesized from the same sources as the RTL reference. The large build
-was run again after the half-band and pre-emphasis lines and the beamformer's previous samples were
-reset, with the same figures. The small build has only been run before that change. Neither
+Each build was run with netlists synthesized from the same sources as the RTL reference. Both builds
+were run again after the half-band and pre-emphasis lines and the beamformer's previous samples were
+reset, with the same figures as before. Neither
 test sets an electrode fault, so the replayed fault input stays at zero. Building the gate-level testbench
 takes about 20 minutes and each run about 4 minutes on a loaded machine.
 

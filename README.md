@@ -92,7 +92,7 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.49 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 145,858 cells, 25,020 flops, 2.61 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | wci_arb only, before its last lint-sink edit | `pnr`, `pnr-report` |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | large passes (e2e-hop16, traces equal over 4,745,352 cycles). Small passed (e2e-small) before the last change to wci_pdm and wci_fe | `gl-test` |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass (e2e-hop16 and e2e-small, traces equal over 4,745,352 and 4,737,808 cycles) | `gl-test` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.3 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
 | Mutants | 30 rows, at most two waived | 27 killed, 2 waived as proven equivalent, 1 equivalent survivor (m32) listed as a known issue | `mutants` |
@@ -109,3 +109,6 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
 | The reference model has no image-error or FFT-overflow interrupt | The random-configuration tests enable only the other interrupts and compare IRQ_STATUS under a mask |
+| The random-configuration tests place resets between frames and keep the telemetry time-out away from a few values | The implant model takes a cut frame as an error, and the model cannot order an answer or a request that lands on the time-out (Top-level verification, section Random configurations) |
+| The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
+| corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
