@@ -1,5 +1,3 @@
-import numpy as np
-
 import gen_top
 from gen_top import model, regs
 
@@ -14,25 +12,6 @@ EQUAL_FEATURES = [1, 4, 7, 10, 13, 16, 19, 22, 23, 2]
 # 146-cycle traversal. The check fails if one misses it.
 LINK_TO_PLANE = 61599 + 1200 - 1
 SWAP_OFFSETS = [2, 50, 100, 144]
-
-
-def periodic_setup(test, seconds):
-    # exact 16-sample period through the accessory slot, so the features repeat in every frame
-    gen_top.standard_setup(test, hop=16, agc=False, arb_fast=False, select=12)
-    test.field("fe", "preemph_enable", 0)
-    test.field("pdm", "accessory_enable", 1)
-    test.field("pdm", "mic0_gain", 0)
-    test.field("pdm", "mic1_gain", 0)
-    for block in ("fe", "pdm"):
-        test.flush(block)
-    test.commit()
-    n = int(seconds * gen_top.RATE)
-    phase = np.arange(n) % 16
-    wave = np.zeros(n)
-    for k, amplitude in ((1, 9000), (2, 5000), (3, 2500), (5, 1200), (7, 600)):
-        wave += amplitude * np.sin(2 * np.pi * k * phase / 16 + k)
-    accessory = np.stack([wave.astype(int), np.zeros(n, dtype=int)], axis=1)
-    test.audio(np.zeros(n), accessory)
 
 
 def node_address(tree, image, node):
@@ -57,7 +36,7 @@ def chain_trees(test, image, final_scores, exit_scores, bucket):
 
 
 def t_swap_mid_traversal(test):
-    periodic_setup(test, 0.06)
+    gen_top.periodic_setup(test, 0.06)
     test.wait_ms(30)
     test.mark("trees")
     chain_trees(test, 0, 1, 1, 3)
@@ -80,7 +59,7 @@ def t_swap_mid_traversal(test):
 
 
 def t_threshold_equal(test):
-    periodic_setup(test, 0.055)
+    gen_top.periodic_setup(test, 0.055)
     test.wait_ms(30)
     test.mark("trees")
     chain_trees(test, 0, 1, 1, 3)

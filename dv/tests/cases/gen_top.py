@@ -291,8 +291,8 @@ def host_responses(test):
     test.read(0x8000 + 0x800 * test.build.tree_count, 0, error=1)
 
 
-def t_latency(test):
-    # exact periodic input through the accessory slot, so the levels repeat in every frame
+def periodic_setup(test, seconds):
+    # exact 16-sample period through the accessory slot, so the levels and features repeat in every frame
     standard_setup(test, hop=16, agc=False, arb_fast=False, select=12)
     test.field("fe", "preemph_enable", 0)
     test.field("pdm", "accessory_enable", 1)
@@ -301,14 +301,17 @@ def t_latency(test):
     for block in ("fe", "pdm"):
         test.flush(block)
     test.commit()
-    seconds = 0.075
     n = int(seconds * RATE)
-    period = np.arange(n) % 16
+    phase = np.arange(n) % 16
     wave = np.zeros(n)
     for k, amplitude in ((1, 9000), (2, 5000), (3, 2500), (5, 1200), (7, 600)):
-        wave += amplitude * np.sin(2 * np.pi * k * period / 16 + k)
+        wave += amplitude * np.sin(2 * np.pi * k * phase / 16 + k)
     accessory = np.stack([wave.astype(int), np.zeros(n, dtype=int)], axis=1)
     test.audio(np.zeros(n), accessory)
+
+
+def t_latency(test):
+    periodic_setup(test, 0.075)
     test.wait_ms(30)
     test.mark("trees")
     features = list(range(0, 2 * test.build.channel_count // 2, 2))[:10]
