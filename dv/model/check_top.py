@@ -1246,40 +1246,24 @@ def check_telemetry(checker, results):
 
 # corner cases
 
-def full_width_vote(images, vector, build, enabled, compares=None):
-    """Vote from traversals that compare the whole two's complement words."""
-    leaves = []
-    error = False
-    for tree in range(build.tree_count):
-        if not (enabled >> tree) & 1:
-            leaves.append(None)
-            continue
-        node = 0
-        leaf = None
-        for _ in range(16):
-            word = images[tree][node]
-            if word is None:
-                return None
-            if bin(word).count("1") & 1:
-                break
-            if (word >> 30) & 1:
-                leaf = word
-                break
-            index = (word >> 24) & 0x1F
-            feature = model.signed(vector[index], 12)
-            threshold = model.signed(word >> 12, 12)
-            if compares is not None:
-                compares.append((tree, index, feature, threshold))
-            left = word & 0xFF
-            node = (left if feature <= threshold else left + 1) % build.tree_nodes
-        error |= leaf is None
-        leaves.append(leaf)
-    sums = [sum((leaf >> (3 * s)) & 7 for leaf in leaves if leaf is not None) for s in range(build.strategy_count)]
-    winner = max(range(build.strategy_count), key=lambda s: (sums[s], -s))
-    scores = [0 if leaf is None else (leaf >> (3 * winner)) & 7 for leaf in leaves]
-    deciding = leaves[scores.index(max(scores))]
-    bucket = 0 if deciding is None else (deciding >> 24) & 0xF
-    return (int(error), winner, bucket, sums)
+def full_width_vote(checker, images, vector, enabled, compares=None):
+    """Vote of the model, which steers by the whole two's complement words, with the compares of its paths."""
+    vote = checker.partial_vote(images, vector, enabled)
+    if vote is None:
+        return None
+    if compares is not None:
+        build = checker.build
+        for tree in range(build.tree_count):
+            if not (enabled >> tree) & 1:
+                continue
+            _, path, _ = model.traverse(images[tree], vector, build.tree_nodes)
+            for node in path:
+                word = images[tree][node]
+                if bin(word).count("1") & 1 or (word >> 30) & 1:
+                    break
+                index = (word >> 24) & 0x1F
+                compares.append((tree, index, model.signed(vector[index], 12), model.signed(word >> 12, 12)))
+    return (int(vote["error"]), vote["winner"], vote["bucket"], vote["sums"])
 
 
 def tree_replay(checker):
@@ -1318,8 +1302,8 @@ def tree_replay(checker):
                 vector = [sum(((bits >> i) & 1) << (len(planes) - 1 - k) for k, bits in enumerate(planes))
                           for i in range(32)]
                 compares = []
-                votes = [full_width_vote([images[t][image] for t in range(build.tree_count)], vector, build, enabled,
-                                         compares if image == active else None) for image in (0, 1)]
+                votes = [full_width_vote(checker, [images[t][image] for t in range(build.tree_count)], vector,
+                                         enabled, compares if image == active else None) for image in (0, 1)]
                 frames.append({"plane": cycle, "image": active, "votes": votes, "compares": compares})
                 traversing = True
                 planes = []
