@@ -42,16 +42,10 @@ $(GL_DIR)/gate/Vwci_tb: $(GL_NETLIST) $(GL_DIR)/cells.v dv/gl/sg13g2_lgcp_1.sv $
 
 # the RTL run of the same program gives the reference trace and the electrode faults
 $(GL_DIR)/rtl/sim.status: $(BUILD_DIR)/top-$(GL_BUILD)/Vwci_tb $(GL_DIR)/program.txt
-	@rm -rf $(dir $@) && mkdir -p $(dir $@)
-	@$(BUILD_DIR)/top-$(GL_BUILD)/Vwci_tb $(GL_SIM_ARGS) +verilator+coverage+file+$(dir $@)coverage.dat \
-		+program=$(GL_DIR)/program.txt +port_trace=$(dir $@)trace.txt \
-		+logdir=$(dir $@) +max_cycles=$(GL_LIMIT) > $(dir $@)sim.log 2>&1; echo $$? > $@
+	$(call sim_run,$(GL_DIR)/rtl,$(BUILD_DIR)/top-$(GL_BUILD)/Vwci_tb,$(GL_SIM_ARGS),$(GL_DIR)/program.txt,$(GL_LIMIT),coverage trace,empty)
 
 $(GL_DIR)/gate/sim.status: $(GL_DIR)/gate/Vwci_tb $(GL_DIR)/rtl/sim.status
-	@rm -f $(addprefix $(dir $@),sim.log trace.txt monitor.log link.log apb.log)
-	@$(GL_DIR)/gate/Vwci_tb $(GL_SIM_ARGS) +program=$(GL_DIR)/program.txt \
-		+port_trace=$(dir $@)trace.txt +fault_log=$(GL_DIR)/rtl/monitor.log \
-		+logdir=$(dir $@) +max_cycles=$(GL_LIMIT) > $(dir $@)sim.log 2>&1; echo $$? > $@
+	$(call sim_run,$(GL_DIR)/gate,$(GL_DIR)/gate/Vwci_tb,$(GL_SIM_ARGS) +fault_log=$(GL_DIR)/rtl/monitor.log,$(GL_DIR)/program.txt,$(GL_LIMIT),trace)
 
 gl-test: $(GL_DIR)/rtl/sim.status $(GL_DIR)/gate/sim.status
 	@test -n "$(GL_TEST)" || { echo "no gate-level test for build $(GL_BUILD)"; exit 1; }

@@ -61,18 +61,24 @@ $(BUILD_DIR)/top-%/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
 		--timescale 1ns/1ps -Mdir $(dir $@) -o Vwci_tb > $(dir $@)/build.log 2>&1 || \
 		(tail -n 40 $(dir $@)/build.log; exit 1)
 
-# a run records the exit status of the simulation, the check decides
+# Every sim.status target runs the testbench with this recipe. The arguments are the run folder,
+# binary, plusargs, program, cycle limit, the optional outputs (coverage, trace) and empty, which
+# starts the run in an empty folder instead of removing the old logs. A run records the exit status
+# of the simulation, the check decides.
+define sim_run
+@$(if $(filter empty,$(7)),rm -rf $(1) && mkdir -p $(1),rm -f $(addprefix $(1)/,$(TOP_LOGS)))
+@$(2) $(3) $(if $(filter coverage,$(6)),+verilator+coverage+file+$(1)/coverage.dat) +program=$(4) \
+	$(if $(filter trace,$(6)),+port_trace=$(1)/trace.txt) +logdir=$(1) +max_cycles=$(5) \
+	> $(1)/sim.log 2>&1; echo $$? > $@
+endef
+
 define TOP_RUN
 $(BUILD_DIR)/$(1)/program.txt: $(TOP_MODEL_SOURCES)
 	@rm -rf $(BUILD_DIR)/$(1) && mkdir -p $(BUILD_DIR)/$(1)
 	@$(TOP_GEN) $(1) $(2) $(BUILD_DIR)/$(1)
 
 $(BUILD_DIR)/$(1)/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_DIR)/$(1)/program.txt
-	@rm -f $(addprefix $(BUILD_DIR)/$(1)/,$(TOP_LOGS))
-	@$(BUILD_DIR)/top-$(2)/Vwci_tb $(TOP_SIM_ARGS) +verilator+coverage+file+$(BUILD_DIR)/$(1)/coverage.dat \
-		+program=$(BUILD_DIR)/$(1)/program.txt +port_trace=$(BUILD_DIR)/$(1)/trace.txt \
-		+logdir=$(BUILD_DIR)/$(1) +max_cycles=$(3) > $(BUILD_DIR)/$(1)/sim.log 2>&1; \
-		echo $$$$? > $$@
+	$$(call sim_run,$(BUILD_DIR)/$(1),$(BUILD_DIR)/top-$(2)/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/$(1)/program.txt,$(3),coverage trace)
 
 TESTS += test-top-$(1)
 test-top-$(1): $(if $(filter 1,$(TOP_BATCH)),top-runs,$(BUILD_DIR)/$(1)/sim.status)
@@ -88,12 +94,7 @@ TOP_GATES := e2e-hop4 e2e-all-channel telemetry dr8-sleep e2e-small
 
 define TOP_GATES_RUN
 $(BUILD_DIR)/$(1)-gates-open/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_DIR)/$(1)/program.txt
-	@rm -rf $(BUILD_DIR)/$(1)-gates-open && mkdir -p $(BUILD_DIR)/$(1)-gates-open
-	@$(BUILD_DIR)/top-$(2)/Vwci_tb $(TOP_SIM_ARGS) +gates_open \
-		+verilator+coverage+file+$(BUILD_DIR)/$(1)-gates-open/coverage.dat \
-		+program=$(BUILD_DIR)/$(1)/program.txt +port_trace=$(BUILD_DIR)/$(1)-gates-open/trace.txt \
-		+logdir=$(BUILD_DIR)/$(1)-gates-open +max_cycles=$(3) > $(BUILD_DIR)/$(1)-gates-open/sim.log 2>&1; \
-		echo $$$$? > $$@
+	$$(call sim_run,$(BUILD_DIR)/$(1)-gates-open,$(BUILD_DIR)/top-$(2)/Vwci_tb,$(TOP_SIM_ARGS) +gates_open,$(BUILD_DIR)/$(1)/program.txt,$(3),coverage trace,empty)
 
 # after a broken batch in the suite the test fails at once instead of starting every simulation again
 TESTS += test-gates-$(1)
@@ -128,10 +129,7 @@ $(BUILD_DIR)/activity-full/program.txt: $(TOP_MODEL_SOURCES)
 	@$(TOP_GEN) activity-full large $(BUILD_DIR)/activity-full
 
 $(BUILD_DIR)/activity-full/sim.status: $(BUILD_DIR)/activity-bin/Vwci_tb $(BUILD_DIR)/activity-full/program.txt
-	@rm -f $(addprefix $(BUILD_DIR)/activity-full/,$(TOP_LOGS))
-	@$(BUILD_DIR)/activity-bin/Vwci_tb $(TOP_SIM_ARGS) +program=$(BUILD_DIR)/activity-full/program.txt \
-		+logdir=$(BUILD_DIR)/activity-full +max_cycles=$(ACTIVITY_FULL_LIMIT) \
-		> $(BUILD_DIR)/activity-full/sim.log 2>&1; echo $$? > $@
+	$(call sim_run,$(BUILD_DIR)/activity-full,$(BUILD_DIR)/activity-bin/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/activity-full/program.txt,$(ACTIVITY_FULL_LIMIT))
 
 .PHONY: top-runs
 top-runs: $(BUILD_DIR)/top-large/Vwci_tb $(BUILD_DIR)/top-small/Vwci_tb
