@@ -30,19 +30,16 @@ A simulation is passed ``+verilator+coverage+file+<path>``, because the default 
 ``dv/coverage/coverage.py`` takes the files of the tests that passed, reads every line of them, and
 merges them with ``verilator_coverage``. The merged data, an lcov file and annotated sources are
 written to ``$(BUILD_DIR)/coverage`` (``merged.dat``, ``coverage.info``, ``annotated/``), along with
-the printed report (``summary.txt``). The script fails without a result when:
-
-* a test of the suite has no data file listed for it in the Makefile, or did not run in the last
-  ``make test``;
-* a passing test left no data file, or a unit data file is older than the top-level runs of the last
-  ``make test``;
-* a line of a data file cannot be parsed;
-* an exclusion has no reason, names a missing file, or matches no coverage point.
+the printed report (``summary.txt``). The script fails without a result when a test of the suite has
+no data file listed for it in the Makefile or did not run in the last ``make test``. It also fails when a
+passing test left no data file or a unit data file is older than the top-level runs of the last
+``make test``. A line of a data file that cannot be parsed fails it, and so does an exclusion that has no
+reason, names a missing file or matches no coverage point.
 
 The gates-open runs (``test-gates-<name>``) are left out of the merge, because their unit clocks are
 forced on, which the product never does. A failing test is left out of the merge and named in the
-report. Its data file may be missing or
-partial, because a simulation that ends with ``$fatal`` writes none.
+report. Its data file may be missing or partial, because a simulation that ends with ``$fatal`` writes
+none.
 
 Only files under ``rtl/`` are counted. The testbenches, the SRAM macro models in ``dv/lib`` and the
 packages of the tests are not. Points are summed over all instances and both builds, so a line counts
@@ -108,7 +105,7 @@ Cost
 ====
 
 The coverage flags were timed on one unit test and on the large top-level binary, each built and run
-with and without them on the shared machine (8 cores, load average 10 to 15). Simulation cost is
+with and without them on a machine with 8 cores at a load average of 10 to 15. Simulation cost is
 given as CPU time, which depends less on the load than the elapsed time.
 
 .. list-table::
@@ -134,7 +131,8 @@ Verilator puts the registration of all 11,280 coverage points of the top level i
 which gcc takes minutes to compile at ``-O1``. The coverage flags therefore include
 ``--output-split-cfuncs 2000``, which splits it into many small functions. With that, the top-level
 build is about 16% and the top-level simulations about 9% slower, so the suite is well below the 40%
-at which only a subset of the top-level runs would be instrumented. Coverage is therefore taken from every unit and top-level test.
+at which only a subset of the top-level runs would be instrumented. Coverage is therefore taken from
+every unit and top-level test.
 
 Results
 =======
@@ -229,9 +227,13 @@ data files.
 
 Eight lines were excluded. Both targets are met for the RTL as a whole and for every unit on its own.
 In wci_feat the clamp arms of ``clamp_feature`` (lines 44 to 47) are counted as never taken, although
-the unit test drives the tilt and the mean SNR past both limits and checks the clamped values. Why the
-coverage data shows them unreached has not been found. The upper clamp of the low level tracker cannot be reached, because that tracker only rises
-towards a value below its ceiling.
+the unit test drives the tilt and the mean SNR past both limits and checks the clamped values. Each arm
+ends in ``return``, which Verilator turns into a jump to the end of the function that is placed ahead
+of the coverage counter of the arm, so the counter is never incremented. In a copy of the unit with one
+exit the arms count 17 and 16 over both builds, exactly the clamped values of the unit model. The RTL
+keeps the early returns, because the one-exit form gives a different netlist from the one that was
+laid out. The upper clamp of the low level tracker cannot be reached, because that tracker only
+rises towards a value below its ceiling.
 
 All 11 cover points were hit: ``table_wait_c``, ``commit_asleep_c``, ``channel_skip_c``,
 ``wake_above_c``, ``last_taken_c``, ``overflow_event_c``, ``bin_stall_c``, ``sample_held_c``,

@@ -365,7 +365,9 @@ Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, und
 in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
 of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. The rows of ``wci_pdm``, ``wci_fe`` and
 ``wci_map`` were renewed after their last RTL change. The other rows are from an earlier run, and the only
-later edits of those units are lint sinks, which have no load.
+later edits of those units are lint sinks, which have no load. The 950 flops of ``wci_feat`` below come
+from that earlier run, and the 952 under Flops per unit from the last ``make synth`` of the whole large
+build.
 
 .. list-table::
    :header-rows: 1
@@ -499,9 +501,9 @@ the fast corner, and there are no slew or capacitance violations.
 
 ``wci_env``, ``wci_stim`` and ``wci_fft`` (with its two SRAM macros and the macro power grid) were
 taken through placement, clock tree synthesis and global routing, and were stopped in the first
-iterations of detailed routing, when the layouts could not finish in the time that was left on a shared
-machine. The figures below are the flow's metrics after global routing, with parasitics estimated from
-the global routes, worst over both corners. They are not sign-off figures.
+iterations of detailed routing before completion. The figures below are the flow's metrics after
+global routing, with parasitics estimated from the global routes, worst over both corners. They are not
+sign-off figures.
 
 .. list-table::
    :header-rows: 1

@@ -5,7 +5,7 @@ Washoe-CI is the sound-processing and stimulation-selection block of a behind-th
 processor. It takes two PDM microphones and a TDM accessory stream, analyses the sound every 4 to 32
 samples, classifies the scene with decision trees, and sends forward-link frames of biphasic pulse records
 for up to 22 electrodes to the implant over a 2 Mb/s link. This document specifies everything that can be
-seen at its ports and registers. The internal organisation is described in the architecture document.
+seen at its ports and registers. The internal organisation is described in *Washoe-CI architecture*.
 
 Builds
 ======

@@ -1,4 +1,4 @@
-"""Reference model of wci_arb, written from the strategy arbiter section of the interface manual."""
+"""Reference model of wci_arb, written from the interface specification, section Strategy arbiter."""
 
 BUCKETS = 16
 HELD_MAX = 0xFFFF

@@ -1,4 +1,5 @@
-"""Reference model of wci_link, written from doc/interface/link.rst and the forward frame format."""
+"""Reference model of wci_link, written from the interface specification, sections Forward link and
+Forward link and telemetry (wci_link)."""
 
 SYNC = 0xA7
 BT_SYNC = 0xE2

@@ -1,4 +1,4 @@
-"""Reference model of wci_stim, written from doc/interface/stim.rst."""
+"""Reference model of wci_stim, written from the interface specification, section Pulse scheduling (wci_stim)."""
 
 HOLDOFF_TICKS = 8700
 WIDTH_MIN = 2

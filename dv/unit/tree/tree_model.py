@@ -1,4 +1,4 @@
-"""Reference model of wci_tree, written from the tree classifier section of the interface manual."""
+"""Reference model of wci_tree, written from the interface specification, section Tree classifier."""
 
 FEATURE_COUNT = 32
 FEATURE_W = 12

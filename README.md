@@ -66,10 +66,15 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
 
 ## Build and test
 
-The test command is `make lint elab test coverage formal mutants` (what `.ci/run` calls). It needs Verilator 5, slang, Yosys
-with `read_slang`, Verible and Python 3 with NumPy and SciPy. The release targets run outside CI:
-`make synth` (the whole block), `make pnr SYN_TOP=wci_<unit>` and `make pnr-report`, `make gl-test` and
-`make gl-reset` (the synthesized netlist), and `make activity-full` (the 0.5 s activity workload).
+The test command is `make lint elab test coverage formal mutants` (what `.ci/run` calls). It needs
+Verilator 5 with `verilator_coverage` and gcc, slang, Yosys with `read_slang`, SymbiYosys with the
+bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy.
+
+The release targets run outside CI: `make synth` (the whole block), `make pnr SYN_TOP=wci_<unit>` and
+`make pnr-report`, `make gl-test` and `make gl-reset` (the synthesized netlist), and
+`make activity-full` (the 0.5 s activity workload). They need the OpenROAD flow scripts (`FLOW_HOME`,
+by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
+`/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
 
 The block has about 146,000 cells, past the 40,000 cells that one layout in the flow can take, so it is
 laid out unit by unit from one `syn/config.mk` and `syn/constraint.sdc`. The paths between units are
@@ -84,26 +89,33 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Latency, last sample of a frame to the first record bit (large, 8 trees of depth 10, 22 channels, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles | `test-top-latency` |
-| Channel level error, bands within 60 dB of full scale | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
-| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second | at most 8 % over 0.5 s | 1.48 % over 0.5 s (9.32 % with gated rows counted at their parent clock) | `activity-full` |
-| Enabled flop-cycles, same workload over 80 ms | | 1.48 % (9.32 % with gated rows counted at their parent clock) | `test-top-activity` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 48 of 48 passed in the last recorded full run (12 unit tests, 31 top-level tests, 5 gates-open comparisons) | `test` |
+| Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passes in CI (no run recorded in the documents) | `lint` |
+| Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passes in CI (no run recorded in the documents) | `elab` |
+| Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 12 of 22 channels selected, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The time at which the frame is ready, which the check also prints, has not been recorded | `test-top-latency` |
+| Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
+| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556, the rate that reached the link is not recorded), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.48 % over 0.5 s (9.32 % with gated rows counted at their parent clock) | `activity-full` |
+| Enabled flop-cycles, same workload and basis over 80 ms | | 1.48 % (9.32 % with gated rows counted at their parent clock) | `test-top-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.49 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 145,858 cells, 25,020 flops, 2.61 mm2 plus 0.78 mm2 of SRAM | `synth` |
+| Cells and flops, small build | | 149,824 cells, 32,454 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | wci_arb only, before its last lint-sink edit | `pnr`, `pnr-report` |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass (e2e-hop16 and e2e-small, traces equal over 4,745,352 and 4,737,808 cycles) | `gl-test` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.3 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
-| Mutants | 30 rows, at most two waived | 27 killed, 2 waived as proven equivalent, 1 equivalent survivor (m32) listed as a known issue | `mutants` |
-| Formal proofs (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
+| Mutants | 30 rows, 15 of them control, at most two waived | 27 killed, 2 waived as proven equivalent, 1 equivalent survivor (m32) listed as a known issue | `mutants` |
+| Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
+| Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim`, `formal-wci_stim_checker` and the implant checks of the top-level tests | `formal`, `test` |
+| One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
+| Forward link bits on the 2 Mb/s grid (32 cycles a bit), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests | `test` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
 | Only wci_arb has a finished layout, made before a lint-sink edit of that unit | wci_env, wci_stim and wci_fft met setup and hold after global routing and were stopped in detailed routing when time ran out. The other units of the large build and every unit of the small build were not started |
-| In all-channel mode, frames with a crossfade take about 110 cycles through sel and map | Above the 90 cycles that the latency budget of the architecture gives arb, sel and map. wci_map takes 5 cycles a record in a crossfade (3 without), on one multiplier. The frame is ready 1,234 cycles after its boundary, against its slot at 2,400 |
+| In all-channel mode a frame with a crossfade keeps the one multiplier of wci_map busy for at least 110 cycles | wci_map takes 5 cycles a pulse record during a crossfade and 3 without (Washoe-CI interface specification, section Current mapping (wci_map), Timing), so 22 records take 110 cycles. No latency budget per unit is specified, and no test prints the time at which such a frame is ready, so its margin to the slot is not measured |
 | Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`), and the two waivers allowed are already taken by m05 and m29 |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
@@ -112,3 +124,19 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | The random-configuration tests place resets between frames and keep the telemetry time-out away from a few values | The implant model takes a cut frame as an error, and the model cannot order an answer or a request that lands on the time-out (Top-level verification, section Random configurations) |
 | The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
+| In the random-configuration tests the implant checks the looser of the old and the new rules (gap, spacing, widths and charge limits) from a commit until the first frame under the new values | The frames around a commit can carry either configuration. A frame that meets only the rules it was not made under is caught by the model comparison alone (Top-level verification, section Random configurations) |
+| The random-configuration tests keep the microphone gains fixed | The decimator check scales the whole run by one gain |
+| The random-configuration tests read and clear the link status only 168 cycles after a slot | That point is clear of answers, time-outs, drops and record pulls, so a status access that meets one of them is not drawn |
+| Sleep in dr4-hop-change and dr7-width-commit follows 160 quiet samples instead of 1 s of silence | The design simulates at about 40,000 cycles per second, so 1 s of silence in every such test would make the suite too long |
+| The telemetry test fails as undecided when an answer lands within 64 cycles of its time-out or a request starts within 16 cycles of a slot | An answer is taken to complete 29 cycles before its sender returns (the last strobe edge plus the synchronizer), so closer events are left undecided (Top-level verification, section Limits) |
+| Coverage counts both builds together | A line reached only in the large build counts as covered for the small build too (Code coverage, section Not measured) |
+| The first two mutant draws were run before they were committed | The first runs began 86 s before the table of the first draw was committed, and the rows of the second draw were run before their commit. Neither table was changed between its writing and its commit |
+| The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
+| 93 short Metal1 rail pieces beside the SRAM macros of wci_fft are reached by no strap | Found by `check_power_grid` on the floorplan, run by hand. They must be checked again after placement, because a cell placed on one would be unpowered |
+| Nine rows of the units synthesized alone are from an earlier run | Only the rows of wci_pdm, wci_fe and wci_map were renewed. wci_feat has 950 flops in that earlier run against 952 in the synthesis of the whole block (Washoe-CI implementation, section Units alone) |
+| Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
+| Paths between units are timed only on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay |
+| RTL runs from different random initial states have not been compared since the half-band and pre-emphasis lines and the beamformer's previous samples were reset | The gate-level test starts both of its runs from zero state. Before that change two such runs differed on the link |
+| The gate-level tests set no electrode fault | The fault input replayed into the netlist stays at zero, so that path is not exercised on the netlist |
+
+What was not run for this release, and is still needed, is listed in Washoe-CI implementation, section Not run.
