@@ -69,13 +69,27 @@ SYN_WORK ?= $(abspath $(BUILD_DIR))/syn
 ORFS := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	WORK_HOME=$(SYN_WORK) DESIGN_NAME=$(SYN_TOP) WCI_BUILD=$(SYN_BUILD) PDK_ROOT=$(PDK_ROOT)
 
-.PHONY: synth pnr
+.PHONY: synth pnr-unit
 synth:
 	$(ORFS) synth
 	$(ORFS) run RUN_SCRIPT=$(abspath syn/report.tcl) RUN_LOG_NAME_STEM=synth_report
 
-pnr:
+pnr-unit:
 	$(ORFS) finish
+
+# the block is past the 40,000 cells that one layout takes, so it is laid out unit by unit. wci_fft
+# has the same netlist in both builds.
+PNR_UNITS_large := ctl pdm fe fft env feat tree arb sel map stim link
+PNR_UNITS_small := ctl pdm fe env feat tree arb sel map stim link
+PNR_WORK ?= $(abspath $(BUILD_DIR))/pnr
+PNR_RUNS := $(foreach build,large small,$(addprefix pnr-$(build)-,$(PNR_UNITS_$(build))))
+
+.PHONY: pnr $(PNR_RUNS)
+pnr: $(PNR_RUNS)
+
+$(PNR_RUNS): pnr-%:
+	$(MAKE) --no-print-directory pnr-unit pnr-report SYN_BUILD=$(firstword $(subst -, ,$*)) \
+		SYN_TOP=wci_$(lastword $(subst -, ,$*)) SYN_WORK=$(PNR_WORK)/$*
 
 # reads a finished layout below SYN_WORK and writes only the log of its own run below BUILD_DIR
 .PHONY: pnr-report

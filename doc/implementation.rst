@@ -78,10 +78,17 @@ Both targets call the flow with ``syn/config.mk`` and write below ``SYN_WORK``.
      - synthesizes one unit alone with its struct ports as the boundary
    * - ``make synth SYN_BUILD=small``
      - synthesizes the small build
-   * - ``make pnr``
-     - runs the flow from synthesis to the final report (floorplan, placement, clock tree, routing)
+   * - ``make pnr-unit SYN_TOP=wci_fft``
+     - runs the flow on one top from synthesis to the final report (floorplan, placement, clock tree,
+       routing)
    * - ``make pnr-report SYN_TOP=wci_fft``
      - checks a finished layout of that top against the sign-off criteria (see Layout report)
+   * - ``make pnr-large-fft``
+     - runs ``pnr-unit`` and then ``pnr-report`` for one unit of one build, below
+       ``PNR_WORK/large-fft``
+   * - ``make pnr``
+     - runs ``pnr-<build>-<unit>`` for every unit of both builds, except ``wci_fft`` of the small
+       build, whose netlist is the same as in the large build
 
 .. list-table::
    :header-rows: 1
@@ -94,6 +101,8 @@ Both targets call the flow with ``syn/config.mk`` and write below ``SYN_WORK``.
      - ``large``
    * - ``SYN_WORK``
      - ``$(BUILD_DIR)/syn``
+   * - ``PNR_WORK``
+     - ``$(BUILD_DIR)/pnr``
    * - ``FLOW_HOME``
      - ``/opt/orfs/flow``
    * - ``NUM_CORES``
@@ -117,7 +126,7 @@ The netlist on disk is not changed. Wires have no parasitics, so the slack is op
 Layout report
 -------------
 
-``make pnr-report`` reads a layout that ``make pnr`` has finished below ``SYN_WORK``, with the same
+``make pnr-report`` reads a layout that ``make pnr-unit`` has finished below ``SYN_WORK``, with the same
 ``SYN_TOP``, ``SYN_BUILD`` and ``SYN_WORK``. It runs ``syn/pnr_report.tcl`` in OpenROAD through the flow
 and writes nothing below ``SYN_WORK``. Its own log is ``pnr-report/<top>_<build>.log`` below
 ``BUILD_DIR``. The script loads ``6_final.odb`` with ``6_final.sdc`` and the extracted parasitics

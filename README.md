@@ -70,8 +70,8 @@ The test command is `make lint elab test coverage formal mutants` (what `.ci/run
 Verilator 5 with `verilator_coverage` and gcc, slang, Yosys with `read_slang`, SymbiYosys with the
 bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy.
 
-The release targets run outside CI: `make synth` (the whole block), `make pnr SYN_TOP=wci_<unit>` and
-`make pnr-report`, `make gl-test` and `make gl-reset` (the synthesized netlist), and
+The release targets run outside CI: `make synth` (the whole block), `make pnr` (the layout of every
+unit of both builds, each checked by `make pnr-report`), `make gl-test` and `make gl-reset` (the synthesized netlist), and
 `make activity-full` (the 0.5 s activity workload). They need the OpenROAD flow scripts (`FLOW_HOME`,
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
