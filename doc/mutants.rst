@@ -38,7 +38,8 @@ run checks that the old text is still on the line of the row. When it is not, th
 by its text in the same file, and a row whose text is gone is reported as such. The target fails
 when a row survives without a waiver, does not build, runs longer than 900 s or has lost its line. A
 survivor listed as ``mutant-<id>`` in ``dv/known_failures.txt`` is reported as a known issue and does
-not fail the target.
+not fail the target, provided that a proof named after its row (``dv/mutants/<id>.sby`` or ``.eqy``),
+where one exists, passes in the same run.
 At most two rows may carry a waiver. A waiver holds only while the proof it names passes, and that
 proof is run by the same target. An eqy proof compares the repository (``gold``) with the mutated copy
 (``gate``).
@@ -327,8 +328,8 @@ survived as a known issue. The run took 541 s of wall time with six jobs.
      - map
      - ``wci_map.sv:496``
      - control
-     - ``assign busy_o = ... stage_valid_q != '0 ||``
-     - ``assign busy_o = ... stage_valid_q != '1 ||``
+     - ``assign busy_o = !alive_q || sel_i.valid || intake_valid_q || stage_valid_q != '0 ||``
+     - ``assign busy_o = !alive_q || sel_i.valid || intake_valid_q || stage_valid_q != '1 ||``
      - killed
    * - m32
      - map
@@ -344,16 +345,16 @@ and ``stim_test.py`` compares them with the values of the reference model (enabl
 ended and no lockout).
 
 Rows m31 and m32 both survived their first run. Row m31 keeps the wci_map clock running whenever
-the product pipeline is not full. The wci_map testbench now checks the idle rule of the clocking
-section of the specification: once no record has been offered or sent, no table access made and no
-commit seen for 16 cycles, ``busy_o`` must be low. That check kills m31.
+the product pipeline is not full. The wci_map testbench now checks the idle rule of the interface
+specification, section Current mapping (wci_map), Clocking. Once no record has been offered or sent,
+no table access made and no commit seen for 16 cycles, ``busy_o`` must be low. That check kills m31.
 
 Row m32 adds a fifth pass to the loop that writes the result ring, with an index past its last entry.
 The write of that pass is ignored, so the mutant is equivalent. ``dv/mutants/m32.eqy`` proves with eqy
-that ``map_o`` of the mutated wci_map equals that of the original (run by hand, in the same way as the
-proof of m29). The two waivers allowed are taken by m05 and m29, so m32 cannot be waived. It stays in
-the table as a survivor, listed as ``mutant-m32`` in ``dv/known_failures.txt``, and ``make mutants``
-reports it as a known issue instead of failing.
+that ``map_o`` of the mutated wci_map equals that of the original, and ``make mutants`` runs it in the
+same way as the proof of m29. The two waivers allowed are taken by m05 and m29, so m32 cannot be
+waived. It stays in the table as a survivor, listed as ``mutant-m32`` in ``dv/known_failures.txt``,
+and ``make mutants`` reports it as a known issue instead of failing.
 
 Row m27 only changes the input of the assertion ``ack_without_request_a``, and it is killed by that
 assertion firing in the wci_ctl unit test.

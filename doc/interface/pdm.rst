@@ -135,18 +135,23 @@ passband edges 7 kHz for HB1 and 5.5 kHz for HB2), which also writes the
 tables. The response of the whole chain from the PDM input to the 16 kHz
 output is:
 
-====================================== ================
-frequency                              gain
-====================================== ================
-0 Hz                                   +0.001 dB
-1 kHz                                  -0.010 dB
-3 kHz                                  -0.162 dB
-5 kHz                                  -0.433 dB
-5.5 kHz (passband edge)                -0.528 dB
-8 kHz                                  -7.2 dB
-10.5 kHz and above                     -68.4 dB or less
-any input that aliases to 0 to 5.5 kHz -68.4 dB or less
-====================================== ================
+============================================ ================
+frequency                                    gain
+============================================ ================
+0 Hz                                         +0.001 dB
+1 kHz                                        -0.010 dB
+3 kHz                                        -0.162 dB
+5 kHz                                        -0.433 dB
+5.5 kHz (passband edge)                      -0.528 dB
+8 kHz                                        -7.2 dB
+10.5 to 21.5 kHz                             -68.4 dB or less
+21.5 to 26.5 kHz (output at 5.5 to 8 kHz)    -58.5 dB or less
+26.5 kHz and above                           -78.8 dB or less
+any input that aliases to 0 to 5.5 kHz       -68.4 dB or less
+============================================ ================
+
+Inputs from 21.5 to 26.5 kHz fall in the transition band of the first half-band and land above the
+passband after decimation, so they are attenuated less than the rest of the stopband.
 
 Accessory receiver
 ------------------

@@ -110,24 +110,36 @@ def run_row(row, out, timeout, jobs, keep):
     return dict(row, result=result, seconds=seconds, detail=detail[:160])
 
 
-def proof_passes(row, out):
-    """A waiver that names an sby or eqy file holds only while that proof passes."""
+def proof_file(row):
+    """The sby or eqy file named by the waiver, otherwise one named after the row, or None."""
     match = re.search(r"[\w./-]+\.(sby|eqy)", row["waiver"])
-    if not match:
+    if match:
+        return match.group(0)
+    for kind in ("sby", "eqy"):
+        path = TABLE.parent / f"{row['id']}.{kind}"
+        if path.exists():
+            return str(path.relative_to(ROOT))
+    return None
+
+
+def proof_passes(row, out):
+    """A survivor's claim of equivalence holds only while its proof passes."""
+    proof = proof_file(row)
+    if proof is None:
         return True
     prefix = out / (row["id"] + "_proof")
     for stale in out.glob(prefix.name + "*"):
         if stale.is_dir():
             shutil.rmtree(stale, ignore_errors=True)
-    if match.group(1) == "sby":
-        command = ["sby", "-f", match.group(0), "--prefix", str(prefix)]
+    if proof.endswith(".sby"):
+        command = ["sby", "-f", proof, "--prefix", str(prefix)]
         directory = ROOT
     else:
         # eqy compares the repository (gold) with the mutated copy (gate)
         prefix.mkdir()
         (prefix / "gold").symlink_to(ROOT)
         (prefix / "gate").symlink_to(out / row["id"])
-        command = ["eqy", "-f", str(ROOT / match.group(0)), "-d", "work", "-j", "4"]
+        command = ["eqy", "-f", str(ROOT / proof), "-d", "work", "-j", "4"]
         directory = prefix
     with (out / (row["id"] + "_proof.log")).open("w") as handle:
         process = subprocess.run(command, cwd=directory, stdout=handle, stderr=subprocess.STDOUT)
@@ -175,16 +187,19 @@ def main():
     results = finished[len(tests):]
     for test in tests:
         print(f"unmutated {test}: {'pass' if clean[test] else 'FAIL'}")
-    for result in results:
-        if result["result"] == "killed" and not clean[result["test"]]:
-            result["result"] = "unmutated test fails"
-        if result["result"] == "survived" and result["waiver"] and not proof_passes(result, out):
-            result["result"] = "survived, proof fails"
 
-    # a survivor listed as a known issue is reported as such and does not fail the run
+    # a survivor listed as a known issue is reported as such and does not fail the run, as long as
+    # the proof named after its row passes
     known = set()
     if KNOWN_FAILURES.exists():
         known = {line.strip() for line in KNOWN_FAILURES.read_text().splitlines() if line.strip()}
+
+    for result in results:
+        if result["result"] == "killed" and not clean[result["test"]]:
+            result["result"] = "unmutated test fails"
+        claimed = result["waiver"] or f"mutant-{result['id']}" in known
+        if result["result"] == "survived" and claimed and not proof_passes(result, out):
+            result["result"] = "survived, proof fails"
 
     # report
     failing = []

@@ -13,6 +13,7 @@ module wci_tb_implant #(
   localparam int unsigned BitCycles = 32;
   localparam int unsigned HoldoffTicks = 8700;
   localparam int unsigned HeldMax = 512;
+  localparam int unsigned RecordCycles = 40 * BitCycles;
 
   typedef struct {
     longint start;
@@ -54,8 +55,10 @@ module wci_tb_implant #(
   logic active_q = 1'b0;
   longint frame_start = 0;
   bit bits[$];
-  logic [31:0] fault_at_bit[$];
-  logic [31:0] fault_q = '0;
+
+  // fault bits while a frame is received, as the cycles in which they changed
+  longint fault_cycle[$];
+  logic [31:0] fault_value[$];
 
   initial begin
     for (int e = 0; e < 32; e++) begin
@@ -134,6 +137,16 @@ module wci_tb_implant #(
     end
     held.push_back(pulse);
     while (held.size() > HeldMax) void'(held.pop_front());
+  endfunction
+
+  // true when the electrode's fault bit was clear in at least one cycle of [first, last]
+  function automatic bit fault_clear_within(longint first, longint last, int unsigned electrode);
+    logic [31:0] value = '0;
+    foreach (fault_cycle[i]) begin
+      if (fault_cycle[i] <= first) value = fault_value[i];
+      else if (fault_cycle[i] <= last && !fault_value[i][electrode]) return 1'b1;
+    end
+    return !value[electrode];
   endfunction
 
   function automatic logic [15:0] crc16_of(bit data[$]);
@@ -302,7 +315,8 @@ module wci_tb_implant #(
       int unsigned code = field(base + 20, 8);
       int unsigned offset = field(base + 28, 12);
       longint start = epoch + longint'(offset) * BitCycles;
-      logic [31:0] fault_before;
+      longint take_first;
+      longint take_last;
       records++;
       if (r == 0) first_width = width;
       if (width != first_width)
@@ -340,13 +354,18 @@ module wci_tb_implant #(
              (epoch - release_cycle) / BitCycles
              ));
       end
-      // the fault must have been visible for one whole bit before the presence bit
-      fault_before = (base >= 1) ? fault_at_bit[base-1] : '0;
-      if (fault_before[electrode]) begin
+      // wci_link takes a record up to 40 ticks before its presence bit is loaded (the first record not
+      // before the frame's take), so the record is legal if its fault bit was clear in any such cycle
+      take_last  = frame_start + longint'(base) * BitCycles - 2;
+      take_first = frame_start + longint'(base) * BitCycles - RecordCycles;
+      if (take_first < frame_start + 1) take_first = frame_start + 1;
+      if (!fault_clear_within(take_first, take_last, electrode)) begin
         fail($sformatf(
-             "implant: record for faulted e%0d serialized at %0d",
+             "implant: record for e%0d serialized at %0d, faulted through cycles %0d to %0d",
              electrode,
-             frame_start + longint'(base) * BitCycles
+             frame_start + longint'(base) * BitCycles,
+             take_first,
+             take_last
              ));
       end
       if (log_fd != 0) begin
@@ -365,7 +384,12 @@ module wci_tb_implant #(
       receiving   = 1'b1;
       frame_start = longint'(cycle);
       bits.delete();
-      fault_at_bit.delete();
+      fault_cycle.delete();
+      fault_value.delete();
+    end
+    if (receiving && (fault_value.size() == 0 || fault_i !== fault_value[$])) begin
+      fault_cycle.push_back(longint'(cycle));
+      fault_value.push_back(fault_i);
     end
     if (receiving) begin
       longint phase;
@@ -374,8 +398,6 @@ module wci_tb_implant #(
         if (!link_active_i) begin
           receiving = 1'b0;
           decode();
-        end else begin
-          fault_at_bit.push_back(fault_q);
         end
       end else if (link_active_i !== active_q) begin
         fail($sformatf("implant: link_active changed off the bit grid at %0d", cycle));
@@ -388,7 +410,6 @@ module wci_tb_implant #(
       end
     end
     active_q <= link_active_i;
-    fault_q  <= fault_i;
   end
 
 endmodule

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the wci_fe output of tb_fe against a floating-point model of the reference manual."""
+"""Check the wci_fe output of tb_fe against a floating-point model of the interface specification."""
 
 import argparse
 import math
@@ -8,16 +8,29 @@ import sys
 
 import numpy as np
 
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl", "fe"))
-import gen_preemph  # noqa: E402
-
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_fe  # noqa: E402
 
 FULL = 1 << 19
+
+# pre-emphasis C0 to C2 of the pairs (x[2], x[4]), (x[1], x[5]), (x[0], x[6]) and C3 of x[3], as the
+# interface specification states them, so that a wrong table in the RTL cannot agree with its own
+# generator
+PREEMPH = [-6914, -4774, -3440, 56437]
+
+# stated gains in dB at DC, 1 kHz and 2 kHz (to 0.05 dB), and the band from 3 kHz to 8 kHz within 0.63 dB
+PREEMPH_STATED = [(0.0, -8.0), (1000.0, -5.6), (2000.0, -2.1)]
+PREEMPH_FLAT = (3000.0, 8000.0, 0.63)
+
 FIRST = 8
 RESET = dict(threshold=256, beam_mode=0, nlms=6, delay=64, agc=1, preemph=1,
              attack=4, release=10, slow=12, target=1152)
+
+
+def preemph_gain_db(freq):
+    w = 2 * np.pi * freq / 16000.0
+    response = PREEMPH[3] + sum(2 * PREEMPH[j] * np.cos(w * (j + 1)) for j in range(3))
+    return 20 * np.log10(np.abs(response) / 65536.0)
 
 
 def clip(x):
@@ -30,8 +43,8 @@ def settings(n, restart):
 
 
 def float_model(front, back, accessory, small, restart):
-    """Real-valued model: the manual's algorithm without its integer rounding."""
-    coef = gen_preemph.coefficients()
+    """Real-valued model: the specified algorithm without its integer rounding."""
+    coef = PREEMPH
     f1 = b1 = 0.0
     beta = power = fast = slow = 0.0
     line = [0.0] * 7
@@ -121,6 +134,13 @@ def main():
     model, model_pre, modes, reach = float_model(front, back, accessory, args.small, restart)
     exact, exact_pre, reached = integer_model(front, back, accessory, args.small, restart)
     failures = []
+    for freq, stated in PREEMPH_STATED:
+        gain = preemph_gain_db(freq)
+        if abs(gain - stated) > 0.05:
+            failures.append(f"pre-emphasis gives {gain:.3f} dB at {freq:.0f} Hz, the specification states {stated} dB")
+    flat = preemph_gain_db(np.linspace(PREEMPH_FLAT[0], PREEMPH_FLAT[1], 501))
+    if np.max(np.abs(flat)) > PREEMPH_FLAT[2]:
+        failures.append(f"pre-emphasis deviates {np.max(np.abs(flat)):.3f} dB from 0 dB between 3 and 8 kHz")
     exact_checked = 0
     worst = {}
     wake_checked = 0
@@ -177,8 +197,8 @@ def main():
 
 
 def integer_model(front, back, accessory, small, restart):
-    """Bit-exact model of the manual's integer formulas."""
-    coef = gen_preemph.coefficients()
+    """Bit-exact model of the specified integer formulas."""
+    coef = PREEMPH
     f1 = b1 = 0
     beta = power = fast = slow = 0
     line = [0] * 7

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the wci_pdm output of tb_pdm against a model of the reference manual and scipy."""
+"""Check the wci_pdm output of tb_pdm against a model of the interface specification and scipy."""
 
 import argparse
 import os
@@ -7,9 +7,6 @@ import sys
 
 import numpy as np
 from scipy import signal
-
-sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..", "rtl", "pdm"))
-import gen_halfband  # noqa: E402
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import gen_pdm  # noqa: E402
@@ -25,6 +22,21 @@ FLAT_LIMITS_DB = (-0.6, 0.1)
 ALIAS_LIMIT_DB = -68.4
 ALIAS_MARGIN_DB = 3.0
 DELAY_TOLERANCE = 0.01
+
+# half-band length L, shift F and coefficients C_0 .. C_(P-1), centre C_P, as the interface
+# specification states them, so that a wrong table in the RTL cannot agree with its own generator
+HALFBANDS = {
+    "hb1": dict(taps=11, shift=18, coef=[51481, -10323, 1848, 85899]),
+    "hb2": dict(taps=23, shift=19, coef=[40990, -11837, 5274, -2335, 886, -243, 65536]),
+}
+
+# chain response stated in the interface specification: frequency, gain in dB, tolerance in dB
+STATED_RESPONSE = [(0.0, 0.001, 0.001), (1000.0, -0.010, 0.001), (3000.0, -0.162, 0.001),
+                   (5000.0, -0.433, 0.001), (5500.0, -0.528, 0.001), (8000.0, -7.2, 0.05)]
+STATED_ALIAS_DB = -68.4
+
+# stopband bounds stated in the interface specification: lowest and highest input frequency, gain in dB
+STATED_STOPBAND = [(10500.0, 21500.0, -68.4), (21500.0, 26500.0, -58.5), (26500.0, 640000.0, -78.8)]
 
 
 def wrap(value, width):
@@ -52,9 +64,8 @@ def cic_model(bits):
 
 
 def halfband_model(inputs, name, evaluate, out_width):
-    coef = gen_halfband.coefficients(name)
-    stage = gen_halfband.STAGES[name]
-    taps, shift = stage["taps"], stage["shift"]
+    stage = HALFBANDS[name]
+    coef, taps, shift = stage["coef"], stage["taps"], stage["shift"]
     centre = taps // 2
     line = [None] * taps
     out = []
@@ -84,14 +95,13 @@ def mix(sample, gain):
 
 
 def chain_response(freq):
-    """Designed magnitude of CIC, HB1 and HB2, from the manual's coefficients."""
+    """Designed magnitude of CIC, HB1 and HB2, from the specified coefficients."""
     x = np.pi * freq / (OUT_RATE * TICKS)
     cic = np.sinc(20 * x / np.pi) / np.sinc(x / np.pi)
     gain = abs(cic) ** 5
     for name, scale, rate in (("hb1", 20**5, 64000.0), ("hb2", 1.0, 32000.0)):
-        coef = gen_halfband.coefficients(name)
-        stage = gen_halfband.STAGES[name]
-        centre = stage["taps"] // 2
+        stage = HALFBANDS[name]
+        coef = stage["coef"]
         w = 2 * np.pi * freq / rate
         resp = coef[-1] + sum(2 * c * np.cos(w * (2 * j + 1)) for j, c in enumerate(coef[:-1]))
         gain *= abs(resp) / 2.0 ** stage["shift"] * scale
@@ -123,6 +133,23 @@ def main():
     rows = np.loadtxt(args.result, dtype=np.int64, ndmin=2)
     periods = len(cfg)
     failures = []
+
+    # the coefficients above must give the specified response
+    for freq, stated, allowed in STATED_RESPONSE:
+        gain = 20 * np.log10(chain_response(freq))
+        if abs(gain - stated) > allowed:
+            failures.append(f"coefficients give {gain:.4f} dB at {freq:.0f} Hz, the specification states {stated} dB")
+    band = np.linspace(0.0, 5500.0, 1101)
+    images = np.concatenate([k * OUT_RATE + sign * band for k in range(1, TICKS // 2 + 1) for sign in (-1, 1)])
+    alias = 20 * np.log10(np.max(chain_response(images[images <= OUT_RATE * TICKS / 2])))
+    print(f"largest gain of an input aliasing to 0 to 5.5 kHz {alias:.2f} dB, stated {STATED_ALIAS_DB} dB")
+    if alias > STATED_ALIAS_DB + 0.05:
+        failures.append(f"coefficients pass {alias:.2f} dB of an input aliasing into the passband")
+    for low, high, stated in STATED_STOPBAND:
+        worst = 20 * np.log10(np.max(chain_response(np.arange(low, high + 1.0, 5.0))))
+        print(f"largest gain from {low:.0f} to {high:.0f} Hz {worst:.2f} dB, stated {stated} dB or less")
+        if worst > stated:
+            failures.append(f"coefficients pass {worst:.2f} dB between {low:.0f} and {high:.0f} Hz")
 
     # bit-exact model, restarted by the reset in mid-traffic
     reset_period = gen_pdm.RESET_AT[0]
