@@ -300,3 +300,12 @@ rule is given in full in the section named.
    * - Host telemetry request and the round robin
      - Given in the link section
      - Link
+   * - Telemetry attempt that fails in a slot cycle, with re-requests left
+     - The frame of that slot carries no request, and the re-request (new id) goes in the next frame sent
+     - Link
+   * - Telemetry failure in a slot cycle and a waiting host request
+     - The frame of that slot carries no request, and the host request goes in the next frame sent
+     - Link
+   * - Commit of a timeout_ticks at or below the count of the waiting attempt
+     - The attempt times out in the commit cycle
+     - Link

@@ -187,26 +187,47 @@ starts if there is one, otherwise, with telemetry_enable set, a round-robin
 request for electrode r starts. r is 0 after reset and moves to
 (r + 1) mod E when a round-robin request finishes, successful or not.
 
-A started request is pending. The next frame that is sent, stimulation or
-keepalive, carries it in the telemetry request field as {1, id, electrode}
-and the id counter (2 bits, zero after reset) is incremented after it. Every
-other frame carries 0 in that field. The wait for the answer starts in the
-``tick_i.link_bit`` cycle that ends that frame (the cycle at whose edge
-``link_active_o`` returns to 0), and the unit counts the later
-``tick_i.link_bit`` cycles. A back-telemetry frame completes in the cycle in
-which its last CRC bit arrives, and the answer is the first one that completes
-while waiting. It is accepted when its CRC is right and its id and electrode
-equal those of the request. The request fails its attempt when the answer has
-a wrong CRC, a different id or a different electrode, or when no answer has
-completed by the timeout_ticks-th counted cycle (the first one when
-timeout_ticks is 0). An answer that completes in that same cycle is still
-taken as the answer.
+A request starts in a cycle in which no request is active, and it is pending
+from the next cycle on. A frame carries the request when the request is
+pending in the slot cycle in which the frame is decided. The frame sends it in
+the telemetry request field as {1, id, electrode}, and the id counter (2 bits,
+zero after reset) is incremented after it. Every other frame carries 0 in that
+field.
 
-After a failed attempt the request is pending again, with a new id, if it
-has been re-requested fewer than retry_limit times. Otherwise it finishes as
-a telemetry failure: ``status_o.telemetry_failure`` is set and
-``status_o.telemetry_event`` is high for one cycle. A new request can start
-in the cycle after a request finishes.
+The wait for the answer starts in the ``tick_i.link_bit`` cycle that ends that
+frame (the cycle at whose edge ``link_active_o`` returns to 0). The later
+``tick_i.link_bit`` cycles are counted cycles 1, 2 and so on. A back-telemetry
+frame completes in the cycle in which its last CRC bit arrives, and the answer
+is the first one that completes while waiting. The answer is judged in the
+cycle after it completes. It is accepted when its CRC is right and its id and
+electrode equal those of the request, and otherwise the attempt fails. The
+attempt times out in the first counted cycle n with n >= timeout_ticks (the
+first counted cycle when timeout_ticks is 0) if no answer has completed while
+waiting, up to and including that cycle. An answer that completes in that
+counted cycle is still judged, in the next cycle, and the attempt does not
+time out.
+
+timeout_ticks is compared with the value the unit sees in each counted cycle.
+A commit falls on a ``tick_i.link_bit`` cycle, so the commit cycle is a
+counted cycle of an attempt that is waiting. A commit that lowers
+timeout_ticks to the count reached in the commit cycle, or below it, makes the
+attempt time out in the commit cycle.
+
+An attempt ends in the cycle in which its answer is judged or in which it
+times out. After a failed attempt the request is pending again from the next
+cycle, with a new id, if it has been re-requested fewer than retry_limit
+times. Otherwise it finishes as a telemetry failure.
+``status_o.telemetry_failure`` is set, and ``status_o.telemetry_event`` is high
+in the next cycle. An accepted
+answer finishes the request in the cycle in which it is judged. A new request
+can start in the cycle after a request finishes.
+
+An attempt that ends in a slot cycle therefore has no effect on the frame
+decided in that cycle. The frame carries 0 in the request field, and a
+re-request or a new request goes in the next frame that is sent. For example,
+at hop 4 a frame of 48 bits ends 48 ticks after its slot, so with
+timeout_ticks = 452 an attempt without an answer times out in the next slot
+cycle, and its re-request waits for the frame of the slot after that.
 
 When an answer is accepted, with impedance Z for electrode e below the
 electrode count:

@@ -73,6 +73,14 @@ class LinkModel:
         self.req_id = 0
         self.sent_id = 0
         self.attempts = 0
+        # slot grid in ticks from the first slot, commits and time-outs that end after a slot
+        self.slot_index = 0
+        self.slot_tick = 0
+        self.period = None
+        self.frame_end_tick = 0
+        self.commits = []
+        self.deferred = None
+        self.timings = []
 
     def start_request(self):
         if self.state != "idle":
@@ -99,6 +107,19 @@ class LinkModel:
 
     def slot(self, index, hop, slot_frame, ready, records):
         """Returns (kind, bits, request) with kind take/drop/keepalive/none."""
+        if self.period is not None:
+            self.slot_tick += self.period
+        self.period = 125 * hop
+        self.slot_index = index
+        result = self.decide(index, hop, slot_frame, ready, records)
+        # an attempt that ends in the slot cycle is judged after the frame is decided
+        if self.deferred is not None and self.deferred[0] < self.slot_tick + self.period:
+            end, outcome = self.deferred
+            self.deferred = None
+            self.judge(index, outcome, end=end)
+        return result
+
+    def decide(self, index, hop, slot_frame, ready, records):
         if slot_frame:
             self.keepalive_count = 0
             if not ready:
@@ -128,6 +149,8 @@ class LinkModel:
                 and not (r["electrode"] < self.E and (self.fault >> r["electrode"]) & 1)]
         self.skipped += sum(1 for r in records if r["present"]) - len(sent)
         bits = forward_frame(stim, self.restart, self.seq, hop, field_value, sent)
+        if request is not None:
+            self.frame_end_tick = self.slot_tick + len(bits)
         self.seq = (self.seq + 1) & 0xFF
         self.restart = 0
         return ("take" if stim else "keepalive"), bits, request
@@ -136,6 +159,35 @@ class LinkModel:
         """Outcome of the request sent in this slot's frame: good, crc, id, electrode, silent."""
         assert self.state == "sent"
         self.state = "wait"
+        if outcome == "silent":
+            end = self.timeout_end()
+            if end >= self.slot_tick + self.period:
+                self.deferred = (end, outcome)
+                return
+            self.judge(slot, outcome, end=end)
+        else:
+            self.judge(slot, outcome, impedance, compliance)
+
+    def commit_timeout(self, value):
+        """Commit of timeout_ticks at the boundary after the current slot, 75 ticks before the
+        next one."""
+        self.commits.append((self.slot_tick + self.period - 75, value))
+
+    def timeout_at(self, tick):
+        value = self.cfg.timeout_ticks
+        for when, committed in self.commits:
+            if when <= tick:
+                value = committed
+        return value
+
+    def timeout_end(self):
+        """Tick of the counted cycle in which an attempt without an answer times out."""
+        n = 1
+        while n < self.timeout_at(self.frame_end_tick + n):
+            n += 1
+        return self.frame_end_tick + n
+
+    def judge(self, slot, outcome, impedance=0, compliance=0, end=None):
         if outcome == "good":
             e = self.electrode
             if e < self.E:
@@ -152,6 +204,8 @@ class LinkModel:
         elif self.attempts >= self.cfg.retry_limit:
             self.failure = 1
             self.events.append(f"failure {slot}")
+            if end is not None:
+                self.timings.append(f"T {slot} {32 * (end - self.slot_tick) + 1}")
             self.finish()
         else:
             self.attempts += 1

@@ -136,14 +136,76 @@ def build_answer_edge(electrodes):
     return cfg, slots, expected
 
 
+def build_meet(electrodes):
+    """Telemetry attempts that end in a slot cycle, and a commit that lowers timeout_ticks below
+    the count of the waiting attempt."""
+    rng = random.Random(f"link-meet-{electrodes}")
+    model = LinkModel(electrodes)
+    cfg = LinkConfig()
+    cfg.keepalive_interval = 1
+    cfg.retry_limit = 1
+    cfg.timeout_ticks = 452
+    cfg.open_threshold = 15000
+    cfg.short_threshold = 300
+    model.cfg = cfg
+    # slot: host request electrode, answer, records, awake, timeout_ticks committed after the slot
+    plan = {
+        0: (3, "silent", 0, True, None),
+        1: (None, None, 0, True, None),
+        2: (None, "silent", 0, True, None),
+        3: (5, None, 0, False, None),
+        4: (None, "good", 0, True, None),
+        5: (7, "silent", 0, True, 300),
+        6: (None, "silent", 1, True, None),
+        7: (9, "good", 2, True, 452),
+        8: (11, "silent", 0, True, 400),
+        9: (None, "good", 0, True, None),
+        10: (None, None, 3, True, None),
+    }
+    slots = []
+    expected = []
+    carried = {}
+    for k in range(len(plan)):
+        electrode, outcome, nrec, awake, commit = plan[k]
+        recs = records_for(rng, nrec, electrodes) if awake else []
+        commands = [] if electrode is None else [("request", electrode)]
+        for kind, e in commands:
+            model.command(kind, k, e)
+        kind, bits, request = model.slot(k, 4, awake, True, recs)
+        carried[k] = request
+        if commit is not None:
+            model.commit_timeout(commit)
+        answer = None
+        if request is not None:
+            req_id, e = request
+            imp = rng.randrange(1000, 14000)
+            if outcome == "good":
+                answer = (20, req_id, e, imp, 0, 0)
+            model.answer(k, outcome, imp, 0)
+        slots.append((4, int(awake), 1, recs, commands, answer, 0, -1 if commit is None else commit))
+        expected.append(f"F {k} " + "".join(str(b) for b in bits))
+    # the scenario must keep hitting the meeting cycles it was laid out for
+    if carried[1] or not carried[2] or carried[3] or not carried[4] or not carried[6] \
+            or not carried[9] or len(model.timings) != 2:
+        raise SystemExit("meet case no longer lines attempts up with the slots")
+    expected += [f"EV {e}" for e in model.events]
+    expected += model.timings
+    expected.append(f"Q {model.fault} {model.compliance} {model.failure} {model.seq}")
+    for e in range(electrodes):
+        expected.append(f"Z {e} {model.impedance[e] | (model.measured[e] << 16)}")
+    return cfg, slots, expected
+
+
 def write_scenario(path, cfg, slots):
     with open(path, "w") as f:
         f.write("C " + " ".join(str(w) for w in cfg.words()) + f" {len(slots)}\n")
-        for hop, awake, ready, recs, commands, answer, reset in slots:
+        for slot in slots:
+            hop, awake, ready, recs, commands, answer, reset = slot[:7]
+            commit = slot[7] if len(slot) > 7 else -1
             a = answer or (0, 0, 0, 0, 0, 0)
             a = a + (0, 0) if len(a) == 6 else a
             f.write(f"S {hop} {awake} {ready} {len(recs)} {len(commands)} {int(answer is not None)} "
-                    + " ".join(str(x) for x in a[:6]) + f" {reset} {a[6]} {a[7]}\n")
+                    + " ".join(str(x) for x in a[:6]) + f" {reset} {a[6]} {a[7]} {commit}\n")
             for r in recs:
                 f.write("R {electrode} {width} {gap} {code} {offset} {present} {last}\n".format(**r))
             for kind, e in commands:
@@ -160,6 +222,8 @@ def main():
     electrodes = 22 if build_name == "large" else 16
     if case == "answer_edge":
         cfg, slots, expected = build_answer_edge(electrodes)
+    elif case == "meet":
+        cfg, slots, expected = build_meet(electrodes)
     else:
         cfg, slots, expected = build_case(case, electrodes)
     if cmd == "gen":
@@ -173,13 +237,17 @@ def main():
         print(f"{case}: simulation did not finish")
         return 1
     obs = obs[:-1]
-    exp_ev = sorted(l for l in exp if l.startswith("EV"))
-    obs_ev = sorted(l for l in obs if l.startswith("EV"))
+    # the cycle of a telemetry failure is predicted for time-outs only, so only where every
+    # failure of the case is one
+    if case != "meet":
+        obs = [l for l in obs if not l.startswith("T ")]
+    exp_ev = sorted(l for l in exp if l.startswith(("EV", "T ")))
+    obs_ev = sorted(l for l in obs if l.startswith(("EV", "T ")))
     if exp_ev != obs_ev:
         print(f"{case}: events expected {exp_ev}, observed {obs_ev}")
         return 1
-    exp = [l for l in exp if not l.startswith("EV")]
-    obs = [l for l in obs if not l.startswith("EV")]
+    exp = [l for l in exp if not l.startswith(("EV", "T "))]
+    obs = [l for l in obs if not l.startswith(("EV", "T "))]
     for i, (e, o) in enumerate(zip(exp, obs)):
         if e != o:
             print(f"{case}: mismatch at line {i}:\n  expected {e}\n  observed {o}")

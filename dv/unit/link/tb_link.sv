@@ -68,6 +68,7 @@ module tb_link;
     int reset;
     int frame_bits;
     int answer_end;
+    int commit_timeout;
     string answer_bits;
   } slot_t;
 
@@ -92,7 +93,7 @@ module tb_link;
       dummy[0] = 0;
       code = $fscanf(
           fd,
-          "S %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "S %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           sl.hop,
           sl.awake,
           sl.ready,
@@ -107,9 +108,10 @@ module tb_link;
           dummy[5],
           sl.reset,
           sl.frame_bits,
-          sl.answer_end
+          sl.answer_end,
+          sl.commit_timeout
       );
-      if (code != 15) $fatal(1, "bad slot line %0d", s);
+      if (code != 16) $fatal(1, "bad slot line %0d", s);
       for (int k = 0; k < nrec; k++) begin
         int e, w, g, c, o, p, l;
         code = $fscanf(fd, "R %d %d %d %d %d %d %d\n", e, w, g, c, o, p, l);
@@ -138,6 +140,7 @@ module tb_link;
     tick.frame_start = 1'b0;
     tick.slot = 1'b0;
     tick.slot_frame = 1'b0;
+    tick.commit = 1'b0;
     command = '0;
     if (cycle > WatchdogCycles) $fatal(1, "watchdog expired at cycle %0d", cycle);
   endtask
@@ -195,7 +198,10 @@ module tb_link;
       if (status.drop_event) $fdisplay(out_fd, "EV drop %0d", current_slot);
       if (status.fault_event) $fdisplay(out_fd, "EV fault %0d", current_slot);
       if (status.compliance_event) $fdisplay(out_fd, "EV compliance %0d", current_slot);
-      if (status.telemetry_event) $fdisplay(out_fd, "EV failure %0d", current_slot);
+      if (status.telemetry_event) begin
+        $fdisplay(out_fd, "EV failure %0d", current_slot);
+        $fdisplay(out_fd, "T %0d %0d", current_slot, cycle - slot_cycle);
+      end
       active_prev <= link_active;
     end else begin
       active_prev <= 1'b0;
@@ -336,6 +342,10 @@ module tb_link;
       while (cycle + 1 < boundary) step();
       step();
       tick.boundary = 1'b1;
+      if (sl.commit_timeout >= 0) begin
+        tick.commit = 1'b1;
+        cfg.timeout_ticks = sl.commit_timeout[15:0];
+      end
       if (s + 1 < slots.size()) begin
         tick.hop = slots[s+1].hop[HOP_W-1:0];
         if (slots[s+1].awake != 0) begin

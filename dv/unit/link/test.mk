@@ -1,6 +1,6 @@
 TESTS += test-link
 
-LINK_CASES := frames telemetry answer_edge
+LINK_CASES := frames telemetry answer_edge meet
 LINK_RTL := rtl/lib/wci_clock_gate.sv rtl/link/wci_link_telemetry.sv rtl/link/wci_link.sv \
 	dv/formal/wci_link_sva.sv
 
