@@ -1,7 +1,7 @@
 Top-level verification
 ######################
 
-The top-level tests drive wci_top from its ports only: PDM microphones, the TDM accessory slot, the
+The top-level tests drive wci_top from its ports: PDM microphones, the TDM accessory slot, the
 APB4 host port, the forward link and the back-telemetry inputs. A Python reference model, written from
 the interface specification, predicts what every unit must emit, and an implant model in the testbench
 checks the rules of the forward link in every test.
@@ -55,8 +55,10 @@ uses modules, tasks and queues.
      - Fails the test when the program has not finished after the cycle limit of the test
 
 Every binary is built with ``--x-initial unique`` and runs with ``+verilator+rand+reset+2``, so the
-tests start from random register state. RTL assertions are on. The error limit is raised to 200, so a
-failing assertion is reported by the check instead of ending the run.
+tests start from random register state. RTL assertions are on. The port assertions of wci_link and
+wci_arb (``dv/formal/wci_link_sva.sv`` and ``wci_arb_sva.sv``), which the unit tests use, are bound to
+the unit instances of wci_top as well. The error limit is raised to 200, so a failing assertion is
+reported by the check instead of ending the run.
 
 Implant rules
 -------------
@@ -88,7 +90,9 @@ The implant model applies these checks to every frame of every test.
    * - Hold-off
      - No record in a frame whose epoch lies less than 8,700 ticks after the reset release
    * - Faults
-     - No record for an electrode whose fault bit was set one bit time before its presence bit
+     - No record for an electrode whose fault bit was set in every cycle in which wci_link can take the
+       record. These cycles start 40 ticks before the presence bit is loaded, or after the take for the
+       first record of a frame, and end in the cycle before it is loaded
 
 Reference model
 ===============
@@ -207,8 +211,8 @@ comparison and test-specific check passed.
      - large
      - Tones from 0 to -60 dB, no AGC and no pre-emphasis. Reports the largest difference between the
        level before gain and the double-precision level for every band within 60 dB of full scale, and
-       the largest FFT bin error
-     - Accuracy target, finding 9
+       the largest FFT bin error. The lowest level compared must lie below -55 dB (level 1,902.7)
+     - Accuracy target, design review case of the SNR gain step near a table edge
    * - reset, reset-small
      - both
      - Reset in mid-traffic with a write started as ``rst_ni`` rises, and a reset during stimulation
@@ -219,47 +223,48 @@ comparison and test-specific check passed.
      - large
      - Hop 4, n = 12, every channel due at the window start. Requires full windows of ceil(P / S)
        records and no drop
-     - Finding 1
+     - Design review case of twelve in-phase channels at hop 4
    * - dr1-long-phase-hop32
      - large
      - Hop 32, all-channel, phase width 120 ticks
-     - Finding 1
+     - Design review case of a start offset past 4,095 ticks at hop 32
    * - dr2-drop
      - large
      - The FFT clock is held low for 2,500 cycles after one frame start. Exactly one drop, the next
        frame on time with the next sequence number and the pulses the model predicts
-     - Finding 2
+     - Design review case of a dropped frame that was never retired
    * - dr3-stim-disable
      - large
      - Stimulation disabled and enabled during speech, then a phase width of one tick trips the checker,
        ramp of 3 slots, lockout, clear. Empty frames, never a drop or keepalive
-     - Finding 3
+     - Design review case of keepalives in place of stimulation frames while disabled or locked out
    * - dr4-hop-change
      - large
      - Hop 4 to 32 and back during speech, then sleep after 160 quiet samples and wake. Every channel
        mapped in each frame of the following horizon pulses in it. The horizon is ceil((P_old + T) / P)
        + 1 frames, because a hop decrease leaves due times up to one old window ahead, and starts 128
        samples after a wake
-     - Finding 4
+     - Design review cases of stale channel due times after sleep or a hop change, and of a hop
+       change that moved the epoch
    * - dr5-reset-hop4
      - large
      - Reset during stimulation at hop 32 with a phase width of 60, hop 4 written in the first cycle
        after reset, stimulation enabled and committed at once
-     - Finding 5
+     - Design review case of pulses still held by the implant after a reset during stimulation
    * - dr6-reversed-map
      - large
      - Reversed electrode map, all-channel, electrode 9 reported open by a telemetry answer that
        arrives while the next frame is on the wire, then an answer with a bit error and its re-request
-     - Finding 6
+     - Design review case of a fault mask by electrode instead of by channel
    * - dr7-width-commit
      - large
      - Phase width committed during speech and during sleep. No violation and no frame with two widths
-     - Finding 7
+     - Design review case of a commit applied while asleep with a frame still on the link
    * - dr8-sleep
      - large
      - Speech, then silence. No clock edge at wci_fft, wci_feat and wci_tree from 100 ms after the last
        loud sample, keepalive frames while asleep
-     - Finding 8, sleep target
+     - Sleep target, design review case of a silence count started from a smoothed level
    * - activity
      - large
      - Speech-shaped noise at hop 16, n = 8, 900 pulses per second per channel, 80 ms window. Enabled
@@ -284,11 +289,25 @@ comparison and test-specific check passed.
        the clear and present after it, and FAULT, COMPLIANCE, STATUS, TELEMETRY, IRQ_STATUS and the
        impedance table are read back after both rounds
      - Back telemetry, faults and interrupts
+   * - irq-image-error
+     - large
+     - Speech at hop 4. An image in which tree 0 reads a leaf as its 16th node and tree 1 reads a branch
+       as its 16th node is swapped in while the image-error interrupt is masked and every other one is
+       enabled. The interrupt is then enabled alone and cleared in IRQ_STATUS while the image still fails,
+       a good image is swapped in, and IRQ_STATUS and CLEAR are written in turn. STATUS and IRQ_STATUS are
+       read after each step, and the test fails when a step does not show its case
+     - Image-error interrupt and the depth bound
+   * - irq-fft-overflow
+     - small
+     - A 1 kHz tone at half of full scale without AGC, with every FFT stage scaled except stage 0, then
+       no stage scaled, then every stage scaled. The same steps as irq-image-error for the overflow
+       interrupt and CLEAR.OVERFLOW
+     - Overflow interrupt
 
 Corner cases
 ------------
 
-The corner cases of the requirements are driven from the ports and checked by the model like every other
+The corner cases below are driven from the ports and checked by the model like every other
 test. For the tree and arbiter cases the check also replays the images, the swap flag and the arbiter
 from the host log, and each test fails when its case is not reached.
 
@@ -408,7 +427,10 @@ five.
        then the repaired width and a clear of the lockout
    * - Reset
      - A reset of 1 to 11 cycles with no write, a write started as ``rst_ni`` rises or a write in the
-       first cycle after release, then the configuration written again or drawn anew
+       first cycle after release, then the configuration written again or drawn anew. In rand-large-5,
+       rand-small-3 and rand-small-4 the reset falls, in one draw of three each, inside a forward frame,
+       up to 250 ticks after the start of one, where its request is answered, or at any cycle of a
+       frame period
 
 .. list-table::
    :header-rows: 1
@@ -450,22 +472,71 @@ five.
      - 112
      - 0, 1
      - Hop 26, then 27 and 31, n-of-m, sleep after one quiet sample, dwell 192, no round robin
+   * - rand-large-5
+     - large
+     - 124
+     - 2, 1
+     - Hop 28, n-of-m, width 160, time-out 1,290 ticks with round robin, after the resets 1,400 ticks
+       without it and 199 ticks with it, one reset inside a frame
+   * - rand-small-3
+     - small
+     - 136
+     - 2, 1
+     - Hop 21, n-of-m, width 2, time-out 205 ticks without round robin, after the resets 1,440 and 1
+       ticks with it, one reset inside a frame. Sound only from 9.5 to 22.5 ms
+   * - rand-small-4
+     - small
+     - 130
+     - 2, 1
+     - Hop 14, n-of-m, zero crossings on channels 0, 2 and 3, width 144, spacing 236, time-out 200 ticks
+       with round robin through both resets, one reset while an answer is on the wire
 
-A few values and times are kept away from the limits of the checks. The time-out never lies within 200
-to 235 ticks, where the implant answers, and is never 2 modulo 5, because such a time-out can end on a
-slot, where the model cannot tell the order of the time-out and the next request. A commit never
+A few values and times are kept away from the limits of the checks. The time-out is never 2 modulo 5.
+Such a time-out can end in a slot cycle, and the specification does not say whether the frame decided
+in that cycle carries a request that becomes pending again, or starts, in the same cycle. A commit never
 changes the time-out, because the outcome of a time-out lowered below the running count is not
 specified. The link status is read and cleared 168 cycles after a slot, clear of answers, time-outs,
-drops and record pulls. A reset falls 1,000 cycles after a boundary, when no frame is on the wire, and
-the implant stops answering 0.15 ms before it, because the implant model takes a cut frame as an error.
-From a commit until the first frame under the new values the implant checks the looser of the old and
-the new rules, widths and charge limits. The microphone gains stay fixed, because the decimator check
-scales the whole run by one gain.
+drops and record pulls. In the first six tests a reset falls 1,000 cycles after a boundary, when no
+frame is on the wire, the implant stops answering 0.15 ms before it, and the time-out never lies within
+200 to 235 ticks. rand-large-5, rand-small-3 and rand-small-4 have none of these limits. They draw the
+time-out from 196 to 235 ticks in two draws of five, so that the answers complete a few cycles before or
+after it. From a commit until the first frame under the new values the implant checks the looser of the
+old and the new rules, widths and charge limits. The microphone gains stay fixed, because the decimator
+check scales the whole run by one gain.
 
 Each test runs the chain, no-drop and record checks, compares the telemetry field of every frame, the
 link status events, the fault bits, ``irq_o`` and the status reads with the model across resets, and
 fails when a scheduled event did not take effect: a reset, a commit, a swap, a checker violation, a
-telemetry request on the link or a status read.
+telemetry request on the link, a status read, a frame cut by a reset placed inside it, or, in
+rand-small-4, an answer cut by a reset.
+
+A frame cut by a reset is checked on the port trace. Up to the reset it must be active from the cycle
+after its slot, on its bit grid, with the sync word, type, restart flag, sequence number and hop that the
+model expects, and both link outputs must be low at the first rising clock edge after ``rst_ni`` falls.
+The frame is not counted, and the next frame is the restart frame at the first slot after the release.
+The implant model reports a cut frame as a bit-grid or framing error. The check accepts such an error
+only in the cycle after the reset fell and only for a frame that it found cut in this way, and it then
+accepts the exit status of the simulation when these errors were its only ones. A reset that falls in a
+slot cycle cancels the decision of that slot, and a time-out in the cycle in which the reset falls never
+takes effect.
+
+The answers of the implant are replayed bit by bit. Every strobe edge is placed on the picosecond
+timeline of the testbench, with a clock period of 15.626 ns (the half period rounded to the 1 ps
+precision of the simulation) and a bit period of 1000.37 ns, and its bit reaches wci_link in the cycle
+that starts at the third rising edge after it. A receiver model with the sync search of the
+specification takes these bits and passes every frame it completes to the telemetry model, so an answer
+cut by a reset, or a sync word found in what remains of it, reaches the model as it reaches wci_link. A
+bit that arrives before the cycle in which the reset falls is kept. After the release a bit needs a
+strobe edge after the end of the first cycle out of reset, because the synchronizer resets to high, and
+the test fails as undecided when the received frames depend on a strobe edge within 7 cycles after that.
+The completion of every answer is therefore known to the cycle, and an answer that completes in the
+time-out cycle is taken.
+
+IRQ_ENABLE is drawn over all seven interrupts, and IRQ_STATUS and the IMAGE_ERROR, OVERFLOW and
+TELEMETRY_FAILURE bits of STATUS are compared without a mask. The model raises the image-error event in
+the first cycle of every vote that it predicts with an error, and the overflow event 1,071 cycles after
+every frame start whose bit-exact transform saturates, with the scale committed for that frame. A reset
+cancels the events of frames that it cuts short.
 
 Activity
 --------
@@ -533,6 +604,95 @@ a lockout, a sleep and a wake, an open electrode skipped while queued, exactly o
 running 12 bits. The monitor counts per test (frames, drops, keepalives, records, suppressed and
 skipped records, resets, wakes) are printed with the result.
 
+Unit tests
+==========
+
+Every unit also has a testbench of its own in ``dv/unit/<unit>``, run by ``make test-<unit>`` and as
+part of ``make test``. A Python script writes the stimulus and the expected values from a model of the
+unit, the testbench drives the unit at its ports, and the output is compared with the expected values.
+The binaries are built and run like the top-level ones, with assertions on and from random initial
+state, and their coverage is merged with that of the top-level tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Builds
+     - Expected values
+     - Notable cases
+   * - wci_pdm
+     - both
+     - ``check_pdm.py``: a bit-exact model of the CIC and half-band chain, and ``scipy.signal`` resampling
+       of the PDM bits as an independent check
+     - Reset in mid-traffic, accessory slots in the large build
+   * - wci_fe
+     - both
+     - ``check_fe.py``: a floating-point model with a tolerance per sample, and a bit-exact model of the
+       integer formulas
+     - Wake flag, AGC and pre-emphasis settings, small build without beamformer
+   * - wci_fft
+     - large
+     - ``fft_model.py``, bit-exact, and numpy.fft within an error bound
+     - First frames after reset and wake, full-scale tones, saturation and its sticky flag, a clear in
+       the cycle of the event, resets in mid-stage and under a stalled bin stream
+   * - wci_env
+     - both
+     - ``env_model.py``, bit-exact records, and the level before gain against the exact logarithm of
+       the band power within 0.2 dB
+     - Table accesses at full rate, pending band table unused before the commit, unordered channels,
+       one-sided backpressure, reset in mid-frame
+   * - wci_feat
+     - both
+     - ``feat_model.py``, bit-exact features
+     - Feature clamps, trackers at their limits, percentiles over 2 s at hop 4, long plane stalls, reset
+       during a stall
+   * - wci_tree
+     - both, flop images in the small build
+     - ``tree_model.py``, vote of every frame
+     - Hand-built policy tree, features equal to their thresholds, swap during a traversal and in a
+       boundary cycle, depth limit, parity errors, reset during a traversal
+   * - wci_arb
+     - both
+     - ``arb_model.py``, strategy after every frame
+     - Requests flipping every frame with empty buckets, fallback, override, crossfades, saturated
+       counters, reset with a switch pending
+   * - wci_sel
+     - both
+     - The model in ``sel_cases.py``
+     - Ties, masks, all-channel mode, zero-crossing filters on two tones, a coefficient write in the
+       commit cycle, reset in mid-frame with a table read in the first cycle after it
+   * - wci_map
+     - both
+     - The model in ``map_cases.py``
+     - Reversed map with electrode 9 faulted, pending tables unused before the commit, crossfades, a
+       strategy change between records, the rates of the specification under backpressure, the idle
+       rule of ``busy_o``
+   * - wci_stim
+     - both
+     - ``stim_model.py``
+     - In-phase channels at hop 4, long phases at hop 32, hop change with sleeping slots, violation
+       with ramp and lockout, limits committed, reset in mid-frame
+   * - wci_link
+     - both
+     - ``link_model.py``, frames decoded from the wire
+     - Drops and late frames, sleeping slots, a reset, a queued record skipped on a fault, answers
+       with errors and near the time-out
+   * - wci_ctl
+     - both
+     - A model of the register map and the timebase inside ``tb_wci_ctl.sv``, and ``sw/wci_regs.h``
+       checked against the register packages
+     - Access in the first cycle after reset, byte strobes, table owners of different latency, commit
+       at the boundary, hop clamp, sleep and wake, clear and event in one cycle, reset while a table
+       read waits
+
+Note that this deviates from keeping one transaction-level reference model and giving a testbench only
+to the hardest units. Each unit model is written from the unit's section of the interface
+specification and is kept apart from the reference model of the top-level tests. The unit tests are
+kept for every unit because the mutants of a unit are run against its unit test, and a unit simulation
+is far shorter than a top-level one (0.41 s of CPU time for test-arb-large against 115 s for e2e-hop4,
+see Code coverage, section Cost). A unit's mutant rows could also be drawn as soon as its own tests
+passed, before the unit ran at the top level.
+
 Limits
 ======
 
@@ -542,3 +702,11 @@ width tests follows 160 quiet samples instead of one second of silence. A back-t
 complete 29 cycles before its sender returns (the last strobe edge plus the synchronizer), so the
 telemetry test fails as undecided when an answer lands within 64 cycles of its time-out or a request
 starts within 16 cycles of a slot.
+
+Two nets of wci_top are driven from the testbench instead of the ports. The synchronized reset is held
+high until ``rst_ni`` first falls, because with random initial state the synchronizer can start low and
+get no edge in Verilator, which a real power-on reset does not do. The dr2-drop test stops the wci_fft
+clock through the unit clock of wci_top, because no port sequence delays a frame past its slot. The
+swap writes of corner-swap-mid-traversal are timed from an offset after ``link_active_o`` that was
+measured on the current pipeline. A change of the pipeline timing makes that test fail as outside every
+traversal, and it cannot pass unchecked.

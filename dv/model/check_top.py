@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import bisect
 import json
 import math
 import os
@@ -96,6 +97,126 @@ def raw_bits(raw, count):
         value = int(digit, 16)
         bits += [(value >> (3 - k)) & 1 for k in range(4)]
     return bits[:count]
+
+
+def parse_trace_link(path):
+    """Levels of link_active_o and link_data_o from the port trace, as (cycle, active, data) at every change."""
+    changes = []
+    active, data = 0, 0
+    with open(path) as handle:
+        for line in handle:
+            if "link_" not in line:
+                continue
+            parts = line.split()
+            for part in parts[1:]:
+                if part.startswith("link_active="):
+                    active = int(part[len("link_active="):])
+                elif part.startswith("link_data="):
+                    data = int(part[len("link_data="):])
+            changes.append((int(parts[0]), active, data))
+    return changes
+
+
+# Back-telemetry timing of the testbench in picoseconds. The half period of 7.8125 ns is rounded to the
+# 1 ps precision of the simulation. The implant starts an answer on the falling edge 40 ticks after the
+# one at which it decoded the request, and raises the strobe in the middle of every bit.
+CLOCK_HALF_PS = 7813
+BT_BIT_PS = 1000370
+ANSWER_DELAY_CYCLES = 40 * 32
+ANSWER_BITS = 80
+
+# A strobe that rises this few cycles after the release may or may not give a bit, because the
+# specification asks for 100 ns of strobe low after reset.
+BT_RELEASE_MARGIN = 7
+
+
+def clock_edge_after(time_ps):
+    """Number of the first rising edge after time_ps. Edge j ends cycle j - 1 and starts cycle j."""
+    return (time_ps + CLOCK_HALF_PS) // (2 * CLOCK_HALF_PS) + 1
+
+
+def answer_bits(answer_id, electrode, impedance, compliance, flipped):
+    body = model.to_bits(answer_id, 2) + [0] + model.to_bits(electrode, 5) + model.to_bits(impedance, 16)
+    body += model.to_bits(compliance, 32)
+    bits = model.to_bits(0xE2, 8) + body + model.to_bits(model.crc16_ccitt(body), 16)
+    if flipped:
+        # the implant flips bit 20 of the body
+        bits[28] ^= 1
+    return bits
+
+
+def receive_answers(answers, resets):
+    """Back-telemetry frames as wci_link receives them from the answers of the implant.
+
+    Every strobe edge is placed on the picosecond timeline of the testbench, and its bit reaches the
+    receiver in the cycle that starts at the third rising edge after it. A reset asserted in cycle low
+    (the first cycle logged with reset) keeps the bits of cycles up to low - 2 and clears the receiver.
+    After the release in cycle high a bit needs its strobe to rise after edge high + 1, because the
+    synchronizer resets to high. Returns the received frames, the number of answers cut by a reset, and
+    notes on what the model cannot decide."""
+    bits = []
+    notes = []
+    cut = 0
+    start = None
+    for cycle, fields in answers:
+        if fields[0] != "end":
+            start = (cycle, fields)
+            continue
+        if start is None or start[1][:4] != fields[1:5]:
+            notes.append("answer ending at %d has no matching start" % cycle)
+            start = None
+            continue
+        begin = 2 * CLOCK_HALF_PS * (start[0] + ANSWER_DELAY_CYCLES)
+        finish = begin + ANSWER_BITS * BT_BIT_PS
+        if (finish + CLOCK_HALF_PS) // (2 * CLOCK_HALF_PS) != cycle:
+            notes.append("answer started at %d ends at %d, the timing model gives %d" % (
+                start[0], cycle, (finish + CLOCK_HALF_PS) // (2 * CLOCK_HALF_PS)))
+        answer_id, electrode, impedance, flipped, compliance = fields[1:6]
+        for index, bit in enumerate(answer_bits(answer_id, electrode, impedance, compliance, flipped)):
+            rise = begin + BT_BIT_PS // 2 + index * BT_BIT_PS
+            if (rise + CLOCK_HALF_PS) % (2 * CLOCK_HALF_PS) == 0:
+                notes.append("strobe edge at %d ps meets a clock edge" % rise)
+            bits.append((clock_edge_after(rise) + 2, clock_edge_after(rise), bit))
+        first, last = bits[-ANSWER_BITS][0], bits[-1][0]
+        cut += any(first < low - 1 <= last for low, _ in resets)
+        start = None
+    bits.sort()
+
+    kept, maybe = [], []
+    for cycle, edge, bit in bits:
+        window = next(((low, high) for low, high in resets
+                       if cycle >= low - 1 and edge < high + 2 + BT_RELEASE_MARGIN), None)
+        if window is None:
+            kept.append((cycle, bit))
+        elif edge >= window[1] + 2:
+            maybe.append((cycle, bit))
+
+    def run(stream):
+        frames = []
+        stream = sorted(stream)
+        lows = sorted(low for low, _ in resets)
+        shift, body = 0, None
+        for cycle, bit in stream:
+            while lows and cycle >= lows[0] - 1:
+                lows.pop(0)
+                shift, body = 0, None
+            if body is None:
+                shift = (shift << 1 | bit) & 0xFF
+                if shift == 0xE2:
+                    body = []
+                continue
+            body.append(bit)
+            if len(body) == 72:
+                crc_error = int(model.crc16_ccitt(body[:56]) != model.from_bits(body[56:]))
+                frames.append((cycle, (model.from_bits(body[0:2]), model.from_bits(body[3:8]),
+                                       model.from_bits(body[8:24]), crc_error, model.from_bits(body[24:56]))))
+                shift, body = 0, None
+        return frames
+
+    frames = run(kept + maybe)
+    if maybe and run(kept) != frames:
+        notes.append("bits right after a release at %s change the received frames" % [c for c, _ in maybe])
+    return frames, cut, notes
 
 
 class Config:
@@ -231,14 +352,33 @@ class Checker:
                 # a table write reaches the pending copy at the edge that ends its ack, two cycles before the log
                 table = 0x1000 <= addr < 0x6000
                 merged.append((cycle - 2 if table else cycle, 1, "APBW", (addr, data, strobe)))
-                if addr in (regs.ADDR["IRQ_STATUS"], regs.ADDR["IRQ_ENABLE"]) and strobe == 0xF:
-                    merged.append((cycle, 1, "TELREG", (addr, data)))
-                elif addr == regs.ADDR["CLEAR"] and strobe == 0xF:
+                # every interrupt, enable and clear bit lies in byte 0
+                if addr in (regs.ADDR["IRQ_STATUS"], regs.ADDR["IRQ_ENABLE"]) and strobe & 1:
+                    merged.append((cycle, 1, "TELREG", (addr, data & 0xFF)))
+                elif addr == regs.ADDR["CLEAR"] and strobe & 1:
                     # the clear command acts in the unit one cycle after the register write
-                    merged.append((cycle + 1, 1, "TELREG", (addr, data)))
+                    merged.append((cycle + 1, 1, "TELREG", (addr, data & 0xFF)))
         if {"telemetry", "telemetry_model"} & set(self.setup["checks"]):
             for cycle, frame in self.frames.items():
                 merged.append((cycle, 2, "LINKFRAME", frame))
+        self.reset_windows = []
+        for cycle, tag, fields in self.events:
+            if tag == "RST" and fields[0] == "0":
+                self.reset_windows.append([cycle, None])
+            elif tag == "RST" and self.reset_windows and self.reset_windows[-1][1] is None:
+                self.reset_windows[-1][1] = cycle
+        self.reset_windows = [(low, high) for low, high in self.reset_windows if high is not None]
+        self.reset_lows = {low for low, _ in self.reset_windows}
+        self.link_trace = None
+        self.cut_frames = {}
+        self.receiver_notes = []
+        self.exact_answers = "telemetry_model" in self.setup["checks"]
+        if self.exact_answers:
+            received, cut, self.receiver_notes = receive_answers(self.answers, self.reset_windows)
+            self.count("answers_cut_by_reset", cut)
+            for cycle, fields in received:
+                merged.append((cycle, 2, "BTANSWER", list(fields)))
+        elif "telemetry" in self.setup["checks"]:
             # the last strobe edge comes half a bit period before the task returns, plus the synchronizer
             for cycle, fields in self.answers:
                 if fields[0] == "end":
@@ -303,6 +443,14 @@ class Checker:
 
     # events
     def on_RST(self, cycle, fields):
+        if fields[0] == "0":
+            # reset falls in the cycle before, so a time-out of that cycle never takes effect and the
+            # request is lost
+            self.telemetry.expire(cycle - 1, self.config.cfg("link"))
+            if self.telemetry.active is not None and self.telemetry.active["waiting"]:
+                self.count("answers_awaited_at_reset")
+            self.telemetry.active = None
+            self.telemetry.cut(cycle)
         if fields[0] == "1":
             self.reset_models(cycle)
             self.release = cycle
@@ -409,6 +557,8 @@ class Checker:
         valid = min(self.history_count, 128)
         samples = [0] * (128 - len(window)) + window
         samples = [0 if n < 128 - valid else samples[n] for n in range(128)]
+        if units.fft_fixed(samples, self.config.field("fft", "scale"))[2]:
+            self.telemetry.unit_event(cycle + units.OVERFLOW_EVENT_CYCLE, "overflow")
         self.frame = {"cycle": cycle, "hop": hop, "samples": samples, "bins": [], "chan": [], "planes": [],
                       "voted": False, "id": self.frame_id}
 
@@ -649,6 +799,8 @@ class Checker:
             self.count("tree_unknown_images")
         if error:
             self.image_error = True
+        if expected["error"] if expected is not None else error:
+            self.telemetry.unit_event(cycle, "image_error")
         self.arb.vote(vote, self.cfg_arb(), self.image_error)
         frame["voted"] = True
         frame["vote_cycle"] = cycle
@@ -718,6 +870,10 @@ class Checker:
     def on_slot(self, cycle, slot_frame, hop, frame_id):
         r = self.results
         window = 125 * hop
+        if cycle + 1 in self.reset_lows:
+            # reset falls in the slot cycle, so the decision never takes effect
+            self.count("slots_cut_by_reset")
+            return
         request = self.linkreq.get(cycle + 1, [0, 0, 0, 0])
         take, drop = request[0], request[1]
         if slot_frame:
@@ -757,7 +913,11 @@ class Checker:
                     self.keepalive_count = 0
         else:
             self.keepalive_count = 0
-        if (take or keepalive) and sent is None and cycle + 1 + 32 * 4096 > self.end_cycle:
+        cut = min((low for low in self.reset_lows if cycle + 1 < low < cycle + 32 * window), default=None)
+        if (take or keepalive) and sent is None and cut is not None:
+            self.check_cut_frame(cycle, cut, int(bool(take)), hop)
+            self.pending_link = (None, None)
+        elif (take or keepalive) and sent is None and cycle + 1 + 32 * 4096 > self.end_cycle:
             self.count("frames_cut_by_end")
         elif take or keepalive:
             if not r.expect("frames", sent is not None, "no frame at slot %d (take %d, keepalive %d)" % (cycle, take, keepalive)):
@@ -778,6 +938,43 @@ class Checker:
                 self.count("records_sent", len(sent["records"]))
         else:
             r.expect("frames", sent is None, "unexpected frame at %d" % (cycle + 1))
+
+    def check_cut_frame(self, slot, low, kind, hop):
+        """A frame cut by a reset that falls in cycle low - 1, checked on the port trace.
+
+        The frame must be on the bit grid of its slot up to the reset, with the header the model expects,
+        and both link outputs must be low at the first clock edge after the reset falls. The frame is not
+        counted, and the implant discards it."""
+        r = self.results
+        if self.link_trace is None:
+            path = os.path.join(self.folder, "trace.txt")
+            if not r.expect("testbench", os.path.exists(path), "no port trace for the frame cut at %d" % low):
+                return
+            self.link_trace = parse_trace_link(path)
+            self.link_trace_cycles = [change[0] for change in self.link_trace]
+
+        # the trace shows at edge t the level driven in cycle t - 1
+        def level(edge):
+            index = bisect.bisect_right(self.link_trace_cycles, edge) - 1
+            return self.link_trace[index][1:] if index >= 0 else (0, 0)
+
+        first = slot + 2
+        inside = [c for c in self.link_trace if first <= c[0] < low]
+        header = model.to_bits(0xA7, 8) + [kind, int(self.restart)] + model.to_bits(self.sequence, 8)
+        header += model.to_bits(hop - 1, 5)
+        ok = r.expect("link", level(first - 1)[0] == 0, "link active before the slot at %d" % slot)
+        if low > first:
+            ok &= r.expect("link", inside and inside[0][0] == first and all(c[1] == 1 for c in inside),
+                           "frame at slot %d is not active from cycle %d up to the reset at %d: %s" % (
+                               slot, slot + 1, low, inside[:3]))
+        ok &= r.expect("link", level(low) == (0, 0),
+                       "link outputs %s at the first edge after the reset at %d, expected low" % (level(low), low))
+        sent = [level(first + 32 * k)[1] for k in range(len(header)) if first + 32 * k < low]
+        ok &= r.expect("link", sent == header[:len(sent)],
+                       "frame cut by the reset at %d sends %s, model header %s" % (low, sent, header[:len(sent)]))
+        if ok:
+            self.cut_frames[low] = slot + 1
+        self.count("frames_cut_by_reset")
 
     def check_raw(self, cycle, sent):
         bits = raw_bits(sent["raw"], 48 + 40 * sent["count"])
@@ -845,7 +1042,12 @@ class Checker:
         link = self.config.cfg("link")
         self.telemetry.expire(cycle, link)
         answer_id, electrode, impedance, corrupted, compliance = fields
+        notes = len(self.telemetry.ambiguous)
         self.telemetry.answer(cycle, answer_id, electrode, impedance, corrupted, compliance, link)
+        if self.exact_answers:
+            # the receiver model gives the exact cycle, and an answer completing in the time-out cycle is taken
+            self.telemetry.ambiguous[notes:] = [text for text in self.telemetry.ambiguous[notes:]
+                                                if not text.startswith("answer ")]
         self.count("telemetry_answers")
 
     def on_LSTAT(self, cycle, fields):
@@ -861,13 +1063,15 @@ class Checker:
         addr, data = int(fields[0], 16), int(fields[1], 16)
         model_state = self.telemetry
         self.telemetry.expire(cycle, self.config.cfg("link"))
-        status_mask = 0x3E
+        # the read shows the events that take effect up to its decode cycle
+        model_state.settle(cycle + 1)
+        status = model_state.image_error << 11 | model_state.overflow << 12 | model_state.failure << 13
         expected = {
             regs.ADDR["FAULT"]: (model_state.fault, 0xFFFFFFFF),
             regs.ADDR["COMPLIANCE"]: (model_state.compliance, 0xFFFFFFFF),
-            regs.ADDR["STATUS"]: (model_state.failure << 13, 1 << 13),
+            regs.ADDR["STATUS"]: (status, 0x7 << 11),
             regs.ADDR["TELEMETRY"]: (model_state.failure << 16 | model_state.failures & 0xFFFF, 0xFFFFFFFF),
-            regs.ADDR["IRQ_STATUS"]: (model_state.irq_status, status_mask),
+            regs.ADDR["IRQ_STATUS"]: (model_state.irq_status, 0xFFFFFFFF),
         }
         if 0x5000 <= addr < 0x5000 + 4 * self.build.electrode_count:
             expected[addr] = (model_state.table[(addr - 0x5000) // 4], 0xFFFFFFFF)
@@ -882,13 +1086,11 @@ class Checker:
         self.stats.setdefault("ready", []).append(cycle)
 
     def on_DROP(self, cycle, fields):
-        self.telemetry.irq_status |= 1 << 5
-        self.telemetry.note(cycle)
+        self.telemetry.event(cycle, "drop")
         self.count("drop_events")
 
     def on_VIOLATION(self, cycle, fields):
-        self.telemetry.irq_status |= 1 << 1
-        self.telemetry.note(cycle)
+        self.telemetry.event(cycle, "checker")
         self.count("violation_events")
 
     def finish(self):
@@ -914,7 +1116,11 @@ def check_accuracy(checker, results):
     low = errors[levels < 1796 + 128]
     if len(low):
         results.figure("accuracy: max error %.3f dB for levels within 6 dB of the -60 dB limit" % low.max())
-    results.expect("accuracy", levels.min() < 1796 + 200, "sweep did not reach -55 dB (lowest %.0f)" % levels.min())
+    # level 3072 is a full-scale sine in one bin, and a level step is 64 per octave of power
+    step_db = 10 * math.log10(2) / 64
+    lowest_db = (levels.min() - 3072) * step_db
+    results.expect("accuracy", lowest_db < -55, "sweep did not reach -55 dB (lowest level %.0f, %.1f dB)" % (
+        levels.min(), lowest_db))
     results.expect("accuracy", errors.max() <= 0.2, "level error %.3f dB above 0.2 dB" % errors.max())
     results.figure("fft: largest bin error %.2f LSB against numpy (bound 26.6)" % checker.stats.get("fft_error_max", -1))
     results.expect("fft", checker.stats.get("fft_error_max", 0) <= 26.6, "bin error above the bound")
@@ -1140,6 +1346,46 @@ def check_zc(checker, results):
         results.expect("sel", stats.get("zc_channel2", 0) > 0, "no crossing on channel 2 after its filter was enabled")
 
 
+def check_irq(checker, results):
+    """The test's interrupt source was raised while masked, enabled, cleared in IRQ_STATUS and in its unit."""
+    name = checker.setup["irq_source"]
+    bit = units.Telemetry.IRQ_BITS[name]
+    flag = {"image_error": 11, "overflow": 12}[name]
+    marks = marks_of(checker)
+    events = [c for segment in checker.telemetry_segments + [checker.telemetry]
+              for c, source in segment.unit_events if source == name]
+    reads = [(c, int(f[0], 16), int(f[1], 16)) for c, tag, f in checker.events if tag == "READ"]
+    irq_seen = checker.stats.get("irq", [])
+
+    # a read is logged after its transfer, so the mark of the next step can share its cycle
+    def seen(first, last, addr, position, value):
+        return any(marks[first] < c <= marks[last] and a == addr and (d >> position) & 1 == value
+                   for c, a, d in reads)
+
+    def irq_at(cycle):
+        return ([level for c, level in irq_seen if c <= cycle] or [0])[-1]
+
+    irq_status, status = regs.ADDR["IRQ_STATUS"], regs.ADDR["STATUS"]
+    results.expect("testbench", any(c < marks["raised"] for c in events), "no %s event before the reads" % name)
+    raised = seen("raised", "enabled", irq_status, bit, 1) and seen("raised", "enabled", status, flag, 1)
+    results.expect("testbench", raised, "IRQ_STATUS bit %d and STATUS bit %d not read as set" % (bit, flag))
+    results.expect("testbench", irq_at(marks["enabled"]) == 0, "irq_o high while the source was masked")
+    rises = [c for c, level in irq_seen if level and marks["enabled"] < c < marks["repaired"]]
+    results.expect("testbench", rises, "irq_o never rose after the enable")
+    # only this source is enabled between the two marks, so irq_o must follow the model to the cycle
+    window = [entry for segment in checker.telemetry_segments + [checker.telemetry] for entry in segment.irq_history
+              if marks["enabled"] < entry[0] <= marks["repaired"]]
+    seen_window = [entry for entry in irq_seen if marks["enabled"] < entry[0] <= marks["repaired"]]
+    results.expect("irq", seen_window == window, "irq_o %s, model %s" % (seen_window[:6], window[:6]))
+    cleared = seen("repaired", "unit_clear", irq_status, bit, 0) and seen("repaired", "unit_clear", status, flag, 1)
+    results.expect("testbench", cleared, "no read with the interrupt cleared and the unit flag still set")
+    results.expect("testbench", irq_at(marks["unit_clear"]) == 0, "irq_o high after the clear")
+    results.expect("testbench", any(c > marks["unit_clear"] and a == status and not (d >> flag) & 1
+                                    for c, a, d in reads), "STATUS bit %d never read as cleared" % flag)
+    results.figure("irq %s: %d events, irq_o rose %d times after the enable, %d STATUS and IRQ_STATUS reads" % (
+        name, len(events), len(rises), sum(1 for _, a, _ in reads if a in (status, irq_status))))
+
+
 def close_in_time(seen, model_events, tolerance=64):
     if len(seen) != len(model_events):
         return False
@@ -1151,6 +1397,8 @@ def check_telemetry_model(checker, results):
     checker.telemetry.expire(checker.end_cycle, checker.config.cfg("link"))
     events, irq_model, fault_model = [], [], []
     failures = 0
+    for text in checker.receiver_notes:
+        results.fail("testbench", "back telemetry: %s" % text)
     for segment in checker.telemetry_segments + [checker.telemetry]:
         for text in segment.ambiguous:
             results.fail("testbench", "telemetry timing too close to call: %s" % text)
@@ -1187,12 +1435,20 @@ def check_random_events(checker, results):
         "checker violations": (stats.get("violation_events", 0), int("violation" in events), None),
         "telemetry requests on the link": (stats.get("telemetry_requests", 0), 1, None),
         "link status reads": (stats.get("telemetry_reads", 0), 8 * events.count("status"), None),
+        "frames cut by a reset": (len(checker.cut_frames), checker.setup["random"].get("resets in a frame", 0), None),
+        "answers cut by a reset": (stats.get("answers_cut_by_reset", 0), checker.setup["random"].get("answers_cut", 0),
+                                   None),
     }
     for name, (seen, low, high) in wanted.items():
         results.expect("testbench", seen >= low and (high is None or seen <= high),
                        "%d %s, the schedule needs %s%d" % (seen, name, "" if high == low else "at least ", low))
     results.figure("random configuration: events %s, %d commits, %d swaps, %d violations, %d records sent" % (
         events, commits, stats.get("swaps", 0), stats.get("violation_events", 0), stats.get("records_sent", 0)))
+    results.figure("resets: frames cut at %s, %d slots cut, %d with an answer awaited, %d answers cut, time-out %d "
+                   "ticks at the end" % (sorted(checker.cut_frames), stats.get("slots_cut_by_reset", 0),
+                                         stats.get("answers_awaited_at_reset", 0),
+                                         stats.get("answers_cut_by_reset", 0),
+                                         checker.config.field("link", "timeout_ticks")))
 
 
 def check_telemetry(checker, results):
@@ -1587,11 +1843,27 @@ def attribute_host_errors(checker, results):
         results.fail("host", "%d unexpected PSLVERR on %s to region 0x%s, answered by %s" % (count, "writes" if kind == "w" else "reads", region, owner))
 
 
+# Errors of the implant model when a reset cuts a frame: the outputs fall off the bit grid, or they fall
+# on it and the frame is decoded short.
+CUT_FRAME_ERRORS = [
+    re.compile(r"^ERROR @(\d+): implant: link_active changed off the bit grid at (\d+)$"),
+    re.compile(r"^ERROR @(\d+): implant: frame of \d+ bits at (\d+) is too short$"),
+    re.compile(r"^ERROR @(\d+): implant: frame at (\d+) has \d+ bits, records and trailer give \d+$"),
+    re.compile(r"^ERROR @(\d+): implant: crc 0x[0-9a-f]+, expected 0x[0-9a-f]+ in frame at (\d+)$"),
+]
+
+
 def scan_simulation_log(path, results):
-    """RTL assertions and testbench errors in the simulation log are failures of their owners."""
+    """RTL assertions and testbench errors in the simulation log are failures of their owners.
+
+    Implant errors that a frame cut by reset can cause are returned instead, as (line, cycle, the cycle
+    or frame start named in the message), with the error count of the simulation, and settled once the
+    cut frames are known."""
+    cut_errors = []
+    error_count = None
     if not os.path.exists(path):
         results.fail("testbench", "no simulation log")
-        return
+        return cut_errors, error_count
     finished = False
     for line in open(path, errors="replace"):
         if "Assertion failed in" in line and "in wci_tb.u_dut" in line:
@@ -1599,20 +1871,43 @@ def scan_simulation_log(path, results):
             unit = next((part[2:] for part in where.split(".") if part.startswith("u_") and part != "u_dut"), "top")
             results.fail("assert_" + unit, line.strip()[:200])
         elif line.startswith("ERROR"):
+            match = next((m for m in (p.match(line.strip()) for p in CUT_FRAME_ERRORS) if m), None)
+            if match:
+                off_grid = match.re is CUT_FRAME_ERRORS[0]
+                cut_errors.append((line.strip(), int(match.group(1)), int(match.group(2)), off_grid))
+                continue
             stage = "implant" if "implant:" in line else "host"
             results.fail(stage, line.strip()[:200])
         elif line.startswith("PASS simulation") or line.startswith("FAIL simulation"):
             finished = True
+            error_count = int(line.split()[2]) if line.startswith("FAIL") else 0
     if not finished:
         results.fail("testbench", "simulation did not reach its end")
+    return cut_errors, error_count
+
+
+def settle_cut_errors(checker, cut_errors, error_count, status, results):
+    """An implant error is accepted only for a frame that the check found cut by the reset falling in the
+    cycle before the error. The exit status is accepted only when those errors are all the simulation had."""
+    cut_frames = getattr(checker, "cut_frames", {})
+    accepted = 0
+    for line, cycle, where, off_grid in cut_errors:
+        start = cut_frames.get(cycle)
+        if start is not None and where == (cycle if off_grid else start):
+            accepted += 1
+        else:
+            results.fail("implant", line[:200])
+    if status != 0 and not (cut_errors and accepted == len(cut_errors) == error_count):
+        results.fail("testbench", "simulation exited with status %d" % status)
+    if accepted:
+        results.figure("frames cut by reset: %d implant errors of cut frames accepted" % accepted)
 
 
 def main():
     test, build, folder, status = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
     results = Results()
-    if status != 0:
-        results.fail("testbench", "simulation exited with status %d" % status)
-    scan_simulation_log(os.path.join(folder, "sim.log"), results)
+    cut_errors, error_count = scan_simulation_log(os.path.join(folder, "sim.log"), results)
+    checker = None
     try:
         checker = Checker(test, build, folder, results)
         checker.build_name = build
@@ -1662,11 +1957,13 @@ def main():
             check_threshold_equal(checker, results)
         if "dwell_flip" in checks:
             check_dwell_flip(checker, results)
+        if "irq" in checks:
+            check_irq(checker, results)
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc",
-                 "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip"}
+                 "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:
@@ -1678,6 +1975,7 @@ def main():
         import traceback
         traceback.print_exc()
         results.fail("testbench", "checker crashed: %s" % error)
+    settle_cut_errors(checker, cut_errors, error_count, status, results)
     for stage, messages in sorted(results.failures.items()):
         print("FAIL %s (%s): %d mismatches" % (stage, UNIT_OF_STAGE.get(stage, stage), len(messages)))
     if results.failures:

@@ -21,6 +21,7 @@ def twiddle_table():
 WINDOW = window_table()
 TWIDDLE_COS, TWIDDLE_SIN = twiddle_table()
 LIMIT = 2 ** 19
+OVERFLOW_EVENT_CYCLE = 1071
 
 
 def saturate(value):
@@ -515,9 +516,12 @@ class ZeroCrossing:
 
 
 class Telemetry:
-    """Request sequencer, answer checks and sticky results of the back-telemetry path."""
+    """Request sequencer, answer checks and sticky results of the back-telemetry path, with the
+    interrupt status of every unit and the sticky image error and overflow flags."""
 
-    IRQ_BITS = {"telemetry": 2, "compliance": 3, "fault": 4, "drop": 5}
+    IRQ_BITS = {"image_error": 0, "checker": 1, "telemetry": 2, "compliance": 3, "fault": 4, "drop": 5,
+                "overflow": 6}
+    LINK_EVENTS = ("telemetry", "compliance", "fault")
 
     def __init__(self, electrodes):
         self.electrodes = electrodes
@@ -534,12 +538,20 @@ class Telemetry:
         self.table = [0] * electrodes
         self.irq_status = 0
         self.irq_enable = 0
+        self.image_error = 0
+        self.overflow = 0
+        self.scheduled = []
+        self.unit_events = []
         self.events = []
         self.ambiguous = []
         self.irq_history = []
         self.fault_history = []
 
     def note(self, cycle):
+        self.settle(cycle)
+        self.record(cycle)
+
+    def record(self, cycle):
         irq = int(bool(self.irq_status & self.irq_enable))
         if not self.irq_history or self.irq_history[-1][1] != irq:
             self.irq_history.append((cycle, irq))
@@ -547,15 +559,42 @@ class Telemetry:
             self.fault_history.append((cycle, self.fault))
 
     def event(self, cycle, name):
-        self.events.append((cycle, name))
+        self.settle(cycle)
+        if name in self.LINK_EVENTS:
+            self.events.append((cycle, name))
         self.irq_status |= 1 << self.IRQ_BITS[name]
-        self.note(cycle)
+        self.record(cycle)
+
+    def unit_event(self, cycle, name):
+        """Event pulse of wci_tree (image_error) or wci_fft (overflow) in cycle."""
+        # the tree flag rises with its vote, the fft flag one cycle after the pulse
+        flag = cycle if name == "image_error" else cycle + 1
+        self.scheduled += [(flag, 0, name), (cycle + 1, 1, name)]
+        self.unit_events.append((cycle, name))
+        self.scheduled.sort()
+
+    def settle(self, cycle):
+        """Applies the unit events that have taken effect before cycle."""
+        while self.scheduled and self.scheduled[0][0] < cycle:
+            at, kind, name = self.scheduled.pop(0)
+            if kind == 0:
+                setattr(self, name, 1)
+            else:
+                self.irq_status |= 1 << self.IRQ_BITS[name]
+            self.record(at)
+
+    def cut(self, cycle):
+        """Unit events still to come when reset is asserted in cycle never happen."""
+        self.settle(cycle)
+        self.scheduled = []
 
     def write_status(self, cycle, clear=0, enable=None):
+        # an event in the access cycle of the write takes effect at cycle, after the clear, so its bit stays set
+        self.settle(cycle)
         self.irq_status &= ~clear
         if enable is not None:
             self.irq_enable = enable
-        self.note(cycle)
+        self.record(cycle)
 
     def start(self, cfg):
         since = self.idle_since
@@ -594,6 +633,7 @@ class Telemetry:
         request = self.active
         if request is not None and request["waiting"] and request["deadline"] < cycle:
             self.attempt_failed(request["deadline"], cfg)
+        self.settle(cycle)
 
     def answer(self, cycle, answer_id, electrode, impedance, corrupted, compliance, cfg):
         request = self.active
@@ -638,10 +678,15 @@ class Telemetry:
         self.idle_since = cycle + 1
 
     def clear(self, cycle, value):
+        self.settle(cycle)
+        if value & (1 << 0):
+            self.image_error = 0
+        if value & (1 << 2):
+            self.overflow = 0
         if value & (1 << 3):
             self.fault = 0
         if value & (1 << 4):
             self.compliance = 0
         if value & (1 << 5):
             self.failure = 0
-        self.note(cycle)
+        self.record(cycle)

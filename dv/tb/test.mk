@@ -40,6 +40,8 @@ TOP_LIST := \
 	small-hop32:small:6000000 \
 	zc:large:6000000 \
 	telemetry:large:5000000 \
+	irq-image-error:large:1500000 \
+	irq-fft-overflow:small:1500000 \
 	corner-swap-mid-traversal:large:6000000 \
 	corner-threshold-equal:large:6000000 \
 	corner-dwell-flip:large:6000000 \
@@ -48,7 +50,10 @@ TOP_LIST := \
 	rand-large-3:large:8000000 \
 	rand-large-4:large:8000000 \
 	rand-small-1:small:8000000 \
-	rand-small-2:small:8000000
+	rand-small-2:small:8000000 \
+	rand-large-5:large:8000000 \
+	rand-small-3:small:8000000 \
+	rand-small-4:small:8000000
 
 top_name = $(word 1,$(subst :, ,$(1)))
 top_build = $(word 2,$(subst :, ,$(1)))

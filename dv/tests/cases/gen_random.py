@@ -14,8 +14,8 @@ STATUS_WINDOW = 168
 # A reset is placed this many cycles after a boundary, where no forward frame is on the wire.
 RESET_AFTER_BOUNDARY = 1000
 
-# The implant answers about 215 ticks after the end of the request frame, and the reference model
-# cannot decide an answer that lands within two ticks of its time-out.
+# The implant answers about 215 ticks after the end of the request frame. Runs that keep resets between
+# frames also keep the time-out away from these values.
 ANSWER_TICKS = (200, 235)
 
 
@@ -41,6 +41,7 @@ class RandomConfig:
         self.silent = 0
         self.gains = None
         self.summary = {}
+        self.anywhere = False
 
     # registers
     def draw_ctl(self):
@@ -166,9 +167,20 @@ class RandomConfig:
         """A time-out that a commit never changes, because a lower one may already lie behind the count."""
         rng = self.rng
         while True:
-            ticks = log_int(rng, 0, 65535) if rng.random() < 0.6 else int(rng.integers(236, 1500))
-            # a time-out that ends on a slot cannot be told apart from the next request
-            if ANSWER_TICKS[0] <= ticks <= ANSWER_TICKS[1] or ticks % 5 == 2:
+            if self.anywhere:
+                # often next to the answer, where the answer lands a few cycles before or after the time-out
+                choice = rng.random()
+                if choice < 0.4:
+                    ticks = int(rng.integers(196, 236))
+                else:
+                    ticks = log_int(rng, 0, 65535) if choice < 0.7 else int(rng.integers(0, 1500))
+            else:
+                ticks = log_int(rng, 0, 65535) if rng.random() < 0.6 else int(rng.integers(236, 1500))
+                if ANSWER_TICKS[0] <= ticks <= ANSWER_TICKS[1]:
+                    continue
+            # a time-out that ends on a slot makes a request due in the slot cycle, which the
+            # specification does not order
+            if ticks % 5 == 2:
                 continue
             self.test.field("link", "timeout_ticks", ticks)
             return
@@ -517,7 +529,7 @@ def setup(config, timeline, redraw):
     config.write_image(1, trees)
     config.summary["image 1"] = kinds
     config.flush_all()
-    irq_enable = int(config.rng.integers(0, 64)) & 0x3E
+    irq_enable = int(config.rng.integers(0, 128))
     test.write(regs.ADDR["IRQ_ENABLE"], irq_enable)
     test.commit()
     test.swap()
@@ -642,7 +654,7 @@ def status_access(config, timeline):
     clear = int(rng.integers(0, 64))
     test.write(regs.ADDR["CLEAR"], clear)
     test.write(regs.ADDR["IRQ_STATUS"], int(rng.integers(0, 128)))
-    test.write(regs.ADDR["IRQ_ENABLE"], int(rng.integers(0, 64)) & 0x3E)
+    test.write(regs.ADDR["IRQ_ENABLE"], int(rng.integers(0, 128)))
     config.summary.setdefault("done", []).append("status clear %02x" % clear)
 
 
@@ -675,10 +687,24 @@ def reset_under_traffic(config, timeline):
     test = config.test
     rng = config.rng
     test.mark("reset")
-    # no answer may be in flight when the reset cuts the receiver
-    test.cmd("silent ffffffff")
-    timeline.wait_ms(0.15)
-    timeline.to_boundary(1, RESET_AFTER_BOUNDARY)
+    if not config.anywhere:
+        # no answer may be in flight when the reset cuts the receiver
+        test.cmd("silent ffffffff")
+        timeline.wait_ms(0.15)
+        timeline.to_boundary(1, RESET_AFTER_BOUNDARY)
+    else:
+        # Inside a forward frame, every frame being at least 48 ticks long, or up to 250 ticks after the
+        # start of one, where its request is answered, or at any cycle of a frame period.
+        place = int(rng.integers(0, 3))
+        if place < 2:
+            test.cmd("wait_link 1")
+            after = int(rng.integers(0, 48 * 32 - 2)) if place == 0 else int(rng.integers(48 * 32, 8000))
+            test.cmd("wait %d" % after)
+            timeline.now += timeline.hop_ms() / 2
+        else:
+            timeline.to_boundary(1, int(rng.integers(0, 64000 * timeline.hop_ms())))
+        if place == 0:
+            config.summary["resets in a frame"] = config.summary.get("resets in a frame", 0) + 1
     mode = int(rng.integers(0, 3))
     low = int(rng.integers(1, 12))
     ctl = test.blocks["ctl"]
@@ -708,9 +734,12 @@ EVENTS = {
 }
 
 
-def random_run(test, seconds=0.08, resets=1, violations=1):
+def random_run(test, seconds=0.08, resets=1, violations=1, anywhere=False, answers_cut=0):
+    """With anywhere, resets fall at any cycle and the time-out takes every value the model can order.
+    The run fails when fewer than answers_cut answers of the implant are cut by a reset."""
     rng = test.rng
     config = RandomConfig(test)
+    config.anywhere = anywhere
     timeline = Timeline(test)
     config.draw_all()
     config.draw_tables()
@@ -734,6 +763,7 @@ def random_run(test, seconds=0.08, resets=1, violations=1):
     test.cmd("readlog %04x" % regs.ADDR["DROP_COUNT"])
     test.cmd("readlog %04x" % regs.ADDR["FRAME_COUNT"])
     test.setup["random"] = dict(config.summary, events=events, program_ms=round(timeline.now, 1),
+                                answers_cut=answers_cut,
                                 registers={name: "%x" % value for name, value in test.shadow.items()})
     test.setup["checks"] += ["chain", "no_drop", "records", "telemetry_model", "random_events"]
 
@@ -745,4 +775,7 @@ TESTS = {
     "rand-large-4": (lambda t: random_run(t, violations=0), 104),
     "rand-small-1": (lambda t: random_run(t), 111),
     "rand-small-2": (lambda t: random_run(t, resets=0), 112),
+    "rand-large-5": (lambda t: random_run(t, resets=2, anywhere=True), 124),
+    "rand-small-3": (lambda t: random_run(t, resets=2, anywhere=True), 136),
+    "rand-small-4": (lambda t: random_run(t, resets=2, anywhere=True, answers_cut=1), 130),
 }

@@ -604,6 +604,105 @@ def t_activity(test, window_ms=80):
     test.setup["checks"] += ["chain", "activity"]
 
 
+def chain_tree(depth, strategy_count):
+    """Branches on every level down to depth, both children of a branch on the next level."""
+    nodes = {}
+    for level in range(depth):
+        for node in ((0,) if level == 0 else (2 * level - 1, 2 * level)):
+            nodes[node] = model.make_internal(level, 0, 2 * level + 1)
+    leaf = model.make_leaf(1, [7] + [0] * (strategy_count - 1))
+    nodes[2 * depth - 1] = leaf
+    nodes[2 * depth] = leaf
+    return nodes
+
+
+def write_trees(test, image, trees):
+    for tree, nodes in enumerate(trees):
+        for node, word in sorted(nodes.items()):
+            test.write(0x8000 + 0x800 * tree + 0x400 * image + 4 * node, word)
+
+
+def irq_reads(test):
+    for name in ("STATUS", "IRQ_STATUS"):
+        test.cmd("readlog %04x" % regs.ADDR[name])
+
+
+def irq_steps(test, bit, clear, raise_source, repair_source):
+    """The source raised while masked, enabled, cleared in IRQ_STATUS and then in its unit."""
+    irq_reads(test)
+    raise_source()
+    test.mark("raised")
+    irq_reads(test)
+    test.mark("enabled")
+    test.write(regs.ADDR["IRQ_ENABLE"], 1 << bit)
+    test.write(regs.ADDR["IRQ_STATUS"], 1 << bit)
+    irq_reads(test)
+    test.wait_ms(0.6)
+    irq_reads(test)
+    repair_source()
+    test.mark("repaired")
+    test.write(regs.ADDR["IRQ_STATUS"], 1 << bit)
+    irq_reads(test)
+    test.mark("unit_clear")
+    test.write(regs.ADDR["CLEAR"], clear)
+    irq_reads(test)
+    test.wait_ms(1)
+    irq_reads(test)
+
+
+def t_irq_image_error(test):
+    build = test.build
+    standard_setup(test, hop=4)
+    test.write(regs.ADDR["IRQ_ENABLE"], 0x7F & ~1)
+    test.audio(concat(silence(0.001), speech_mix(test, 0.011)))
+    # image 1 becomes active at the first boundary
+    test.wait_ms(1)
+    leaf = {0: model.make_leaf(2, [1] * build.strategy_count)}
+    others = [leaf] * (build.tree_count - 2)
+    # tree 0 ends on a leaf as its 16th node, tree 1 reads a branch as its 16th node
+    write_trees(test, 0, [chain_tree(15, build.strategy_count), chain_tree(16, build.strategy_count)] + others)
+
+    def raise_source():
+        test.swap()
+        test.wait_ms(2.5)
+
+    def repair_source():
+        write_trees(test, 1, [chain_tree(15, build.strategy_count), leaf] + others)
+        test.swap()
+        test.wait_ms(1)
+
+    irq_steps(test, 0, regs.CLEAR_IMAGE_ERROR, raise_source, repair_source)
+    test.setup["irq_source"] = "image_error"
+    test.setup["checks"] += ["no_drop", "telemetry_model", "irq"]
+
+
+def t_irq_overflow(test):
+    standard_setup(test, hop=4, agc=False)
+    test.write(regs.ADDR["IRQ_ENABLE"], 0x7F & ~(1 << 6))
+    # with only stage 0 unscaled a real frame cannot saturate
+    test.field("fft", "scale", 0x7E)
+    test.flush("fft")
+    test.commit()
+    test.audio(concat(silence(0.001), tone(0.011, 1000.0, 0.5)))
+    test.wait_ms(2.5)
+
+    def raise_source():
+        test.field("fft", "scale", 0)
+        test.flush("fft")
+        test.commit()
+        test.wait_ms(2)
+
+    def repair_source():
+        test.field("fft", "scale", 0x7F)
+        test.flush("fft")
+        test.commit()
+        test.wait_ms(1)
+
+    irq_steps(test, 6, regs.CLEAR_OVERFLOW, raise_source, repair_source)
+    test.setup["irq_source"] = "overflow"
+    test.setup["checks"] += ["no_drop", "telemetry_model", "irq"]
+
+
 TESTS = {
     "e2e-hop4": (lambda t: t_e2e(t, 4, seconds=0.05), 11),
     "e2e-hop16": (lambda t: t_e2e(t, 16), 12),
@@ -628,6 +727,8 @@ TESTS = {
     "small-hop32": (t_small_hop32, 31),
     "zc": (t_zc, 32),
     "telemetry": (t_telemetry, 33),
+    "irq-image-error": (t_irq_image_error, 35),
+    "irq-fft-overflow": (t_irq_overflow, 36),
 }
 
 

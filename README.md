@@ -120,8 +120,8 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
-| The reference model has no image-error or FFT-overflow interrupt | The random-configuration tests enable only the other interrupts and compare IRQ_STATUS under a mask |
-| The random-configuration tests place resets between frames and keep the telemetry time-out away from a few values | The implant model takes a cut frame as an error, and the model cannot order an answer or a request that lands on the time-out (Top-level verification, section Random configurations) |
+| The random-configuration tests never draw a telemetry time-out of 2 modulo 5, and a commit never changes the time-out | Such a time-out can end in a slot cycle, which the reference model does not yet order as the interface specification does (Top-level verification, section Random configurations) |
+| An image parity error is not provoked at the top level | The block computes parity on every host write, so only the depth bound raises the image-error interrupt in irq-image-error |
 | The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
 | In the random-configuration tests the implant checks the looser of the old and the new rules (gap, spacing, widths and charge limits) from a commit until the first frame under the new values | The frames around a commit can carry either configuration. A frame that meets only the rules it was not made under is caught by the model comparison alone (Top-level verification, section Random configurations) |
