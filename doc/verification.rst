@@ -89,6 +89,9 @@ The implant model applies these checks to every frame of every test.
      - Every record of a frame has the same width, which is one of the committed widths
    * - Hold-off
      - No record in a frame whose epoch lies less than 8,700 ticks after the reset release
+   * - Reset
+     - A frame on the wire when ``rst_ni`` falls is dropped, neither counted nor decoded. The bits
+       received up to then must begin with the sync word
    * - Faults
      - No record for an electrode whose fault bit was set in every cycle in which wci_link can take the
        record. These cycles start 40 ticks before the presence bit is loaded, or after the take for the
@@ -391,7 +394,8 @@ accessory slots carry a tone or noise of up to full scale that stops in the sile
      - Width 2 to 255, gap 1 to 63, minimum gap, spacing, ramp and periods over their ranges, charge
        limits as a multiple of the width or over the 16-bit range
    * - LINK
-     - Keepalive interval, retry limit, round robin in 75 %, thresholds, time-out from 0 to 65,535 ticks
+     - Keepalive interval, retry limit, round robin in 75 %, thresholds, time-out from 0 to 65,535 ticks,
+       drawn again at every commit of the block from a random stream of its own
    * - Band table
      - The logarithmic table, or random non-decreasing channels, sometimes past the channel count, with
        random weights up to 511 and 8 % of the bins disabled
@@ -427,10 +431,16 @@ five.
        then the repaired width and a clear of the lockout
    * - Reset
      - A reset of 1 to 11 cycles with no write, a write started as ``rst_ni`` rises or a write in the
-       first cycle after release, then the configuration written again or drawn anew. In rand-large-5,
-       rand-small-3 and rand-small-4 the reset falls, in one draw of three each, inside a forward frame,
-       up to 250 ticks after the start of one, where its request is answered, or at any cycle of a
-       frame period
+       first cycle after release, then the configuration written again or drawn anew. In rand-large-5 and
+       rand-small-3 to rand-small-5 the reset falls, in one draw of three each, inside a forward frame,
+       up to 250 ticks after the start of one, where its request is answered, or at any cycle of a frame
+       period
+   * - Telemetry meeting
+     - Only in rand-large-6 and rand-small-5. With the implant silent, round robin on, a keepalive at
+       every slot and one to three retries, a time-out of 20,000 ticks or more is committed, then after
+       4.5 to 6 ms a time-out of 125 x hop - 48 ticks together with stimulation off, so every frame is
+       48 bits long and every attempt times out in the next slot cycle. A host request follows at the
+       first slot, then the old link and stimulation blocks are committed again
 
 .. list-table::
    :header-rows: 1
@@ -482,43 +492,58 @@ five.
      - small
      - 136
      - 2, 1
-     - Hop 21, n-of-m, width 2, time-out 205 ticks without round robin, after the resets 1,440 and 1
-       ticks with it, one reset inside a frame. Sound only from 9.5 to 22.5 ms
+     - Hop 21, n-of-m, width 2, time-out 205 ticks without round robin, after the resets 707 (221 after
+       a commit) and 1 tick with it, one reset inside a frame. Sound only from 9.5 to 22.5 ms
    * - rand-small-4
      - small
      - 130
      - 2, 1
      - Hop 14, n-of-m, zero crossings on channels 0, 2 and 3, width 144, spacing 236, time-out 200 ticks
        with round robin through both resets, one reset while an answer is on the wire
+   * - rand-large-6
+     - large
+     - 146
+     - 1, 1
+     - Hop 30, then 8, n-of-m, sleep after 80 samples, a keepalive every 5 slots, time-out 3 ticks with
+       round robin, a telemetry meeting with one retry at hop 30
+   * - rand-small-5
+     - small
+     - 150
+     - 2, 1
+     - Hop 20, n-of-m, time-out 202 ticks without round robin, after the resets 203 and 233 ticks with
+       it, a telemetry meeting with two retries at hop 20
 
-A few values and times are kept away from the limits of the checks. The time-out is never 2 modulo 5.
-Such a time-out can end in a slot cycle, and the specification does not say whether the frame decided
-in that cycle carries a request that becomes pending again, or starts, in the same cycle. A commit never
-changes the time-out, because the outcome of a time-out lowered below the running count is not
-specified. The link status is read and cleared 168 cycles after a slot, clear of answers, time-outs,
-drops and record pulls. In the first six tests a reset falls 1,000 cycles after a boundary, when no
-frame is on the wire, the implant stops answering 0.15 ms before it, and the time-out never lies within
-200 to 235 ticks. rand-large-5, rand-small-3 and rand-small-4 have none of these limits. They draw the
-time-out from 196 to 235 ticks in two draws of five, so that the answers complete a few cycles before or
-after it. From a commit until the first frame under the new values the implant checks the looser of the
-old and the new rules, widths and charge limits. The microphone gains stay fixed, because the decimator
-check scales the whole run by one gain.
+The time-out takes every value of its range, and every commit of the link block draws it again. An
+attempt can therefore time out in a slot cycle, when the frame length and the time-out add up to a whole
+number of frame periods, and a commit can lower the time-out to or below the count of a waiting attempt.
+The model places a request that such a time-out makes pending again, or that starts after it, to the
+cycle, as the interface specification orders it (section Telemetry requests).
+
+A few values and times are kept away from the limits of the checks. The link status is read and cleared
+168 cycles after a slot, clear of answers, time-outs, drops and record pulls. In the first six tests and
+rand-large-6 a reset falls 1,000 cycles after a boundary, when no frame is on the wire, the implant stops
+answering 0.15 ms before it, and the time-out never lies within 200 to 235 ticks. rand-large-5 and
+rand-small-3 to rand-small-5 have none of these limits. They draw the time-out from 196 to 235 ticks in
+two draws of five, so that the answers complete a few cycles before or after it. From a commit until the
+first frame under the new values the implant checks the looser of the old and the new rules, widths and
+charge limits. The microphone gains stay fixed, because the decimator check scales the whole run by one
+gain.
 
 Each test runs the chain, no-drop and record checks, compares the telemetry field of every frame, the
 link status events, the fault bits, ``irq_o`` and the status reads with the model across resets, and
 fails when a scheduled event did not take effect: a reset, a commit, a swap, a checker violation, a
-telemetry request on the link, a status read, a frame cut by a reset placed inside it, or, in
-rand-small-4, an answer cut by a reset.
+telemetry request on the link, a status read, a frame cut by a reset placed inside it, in rand-small-4
+an answer cut by a reset, or, in rand-large-6 and rand-small-5, a re-request after a time-out in a slot
+cycle, a host request after a final failure in a slot cycle and a time-out in a commit cycle.
 
 A frame cut by a reset is checked on the port trace. Up to the reset it must be active from the cycle
 after its slot, on its bit grid, with the sync word, type, restart flag, sequence number and hop that the
 model expects, and both link outputs must be low at the first rising clock edge after ``rst_ni`` falls.
 The frame is not counted, and the next frame is the restart frame at the first slot after the release.
-The implant model reports a cut frame as a bit-grid or framing error. The check accepts such an error
-only in the cycle after the reset fell and only for a frame that it found cut in this way, and it then
-accepts the exit status of the simulation when these errors were its only ones. A reset that falls in a
-slot cycle cancels the decision of that slot, and a time-out in the cycle in which the reset falls never
-takes effect.
+The implant drops the frame it is receiving when ``rst_ni`` falls and logs where it started, and the
+check fails unless the dropped frames are exactly those that it found cut in this way. A reset that falls
+in a slot cycle cancels the decision of that slot, and a time-out in the cycle in which the reset falls
+never takes effect.
 
 The answers of the implant are replayed bit by bit. Every strobe edge is placed on the picosecond
 timeline of the testbench, with a clock period of 15.626 ns (the half period rounded to the 1 ps

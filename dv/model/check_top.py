@@ -72,6 +72,7 @@ def parse_apb(path):
 def parse_link(path):
     frames = {}
     answers = []
+    dropped = {}
     with open(path) as handle:
         for line in handle:
             parts = line.split()
@@ -88,7 +89,9 @@ def parse_link(path):
                 answers.append((cycle, [int(x) for x in parts[2:]]))
             elif parts[1] == "answer_end":
                 answers.append((cycle, ["end"] + [int(x) for x in parts[2:]]))
-    return frames, answers
+            elif parts[1] == "cut":
+                dropped[cycle] = int(parts[2])
+    return frames, answers, dropped
 
 
 def raw_bits(raw, count):
@@ -219,6 +222,86 @@ def receive_answers(answers, resets):
     return frames, cut, notes
 
 
+class LinkTelemetry(units.Telemetry):
+    """Telemetry model with the requests that meet a slot or a commit.
+
+    A time-out is known to the cycle, so a request that it makes pending again, or one that starts after
+    it, is placed exactly against the slot. Requests placed by a host command, a judged answer or a
+    commit of telemetry_enable keep the margin of 16 cycles of the base model."""
+
+    def __init__(self, electrodes):
+        super().__init__(electrodes)
+        self.idle_exact = False
+        self.meetings = {"slot_retry": 0, "slot_failure_host": 0, "commit_timeout": 0}
+
+    def start(self, cfg):
+        host_late = self.host is not None and self.host_since + 16 > self.idle_since
+        host_waited = self.host is not None and not host_late
+        super().start(cfg)
+        request = self.active
+        if request is not None:
+            request["exact"] = self.idle_exact and not host_late
+            request["host_waited"] = host_waited
+            if request["exact"]:
+                # started in the cycle after the last request finished, pending from the next
+                request["since"] = self.idle_since + 1
+
+    def finish(self, cycle):
+        super().finish(cycle)
+        self.idle_exact = False
+
+    def attempt_failed(self, cycle, cfg, exact=False):
+        super().attempt_failed(cycle, cfg)
+        if self.active is not None:
+            self.active["exact"] = exact
+        else:
+            self.idle_exact = exact
+
+    def expire(self, cycle, cfg):
+        request = self.active
+        if request is not None and request["waiting"] and request["deadline"] < cycle:
+            if request.get("commit") == request["deadline"]:
+                self.meetings["commit_timeout"] += 1
+            self.attempt_failed(request["deadline"], cfg, exact=True)
+        self.settle(cycle)
+
+    def commit(self, cycle, cfg):
+        """The unit compares the new timeout_ticks from the commit cycle on. A value at or below the
+        count reached ends the attempt in the commit cycle, unless an answer completes in it."""
+        request = self.active
+        if request is None or not request["waiting"]:
+            return
+        deadline = request["end"] + 32 * max(cfg["timeout_ticks"], 1)
+        if deadline <= cycle:
+            deadline = cycle
+            request["commit"] = cycle
+        request["deadline"] = deadline
+
+    def frame(self, slot, length, cfg):
+        if self.active is None:
+            self.start(cfg)
+        request = self.active
+        if request is None or not request["pending"]:
+            return 0
+        if request.get("exact"):
+            # an attempt or a request that ended in the slot cycle leaves this frame without a request
+            if request["retries"] and request["since"] == slot + 1:
+                self.meetings["slot_retry"] += 1
+            elif not request["robin"] and request["host_waited"] and request["since"] == slot + 2:
+                self.meetings["slot_failure_host"] += 1
+        elif abs(slot - request["since"]) < 16:
+            self.ambiguous.append("request started %d cycles from the slot at %d" % (request["since"] - slot, slot))
+        if request["since"] > slot:
+            return 0
+        request["pending"] = False
+        request["id"] = self.next_id
+        self.next_id = (self.next_id + 1) % 4
+        request["end"] = slot + 32 * length
+        request["deadline"] = request["end"] + 32 * max(cfg["timeout_ticks"], 1)
+        request["waiting"] = True
+        return 0x80 | request["id"] << 5 | request["electrode"]
+
+
 class Config:
     """Shadow and committed registers and the double-buffered tables, replayed from the APB log."""
 
@@ -330,7 +413,7 @@ class Checker:
         self.setup = json.load(open(os.path.join(folder, "setup.json")))
         self.events = parse_monitor(os.path.join(folder, "monitor.log"))
         self.apb = parse_apb(os.path.join(folder, "apb.log"))
-        self.frames, self.answers = parse_link(os.path.join(folder, "link.log"))
+        self.frames, self.answers, self.dropped = parse_link(os.path.join(folder, "link.log"))
         self.config = Config(self.build, self.blocks)
         self.stats = {}
         self.end_cycle = max((c for c, tag, _ in self.events if tag == "END"), default=0)
@@ -434,7 +517,7 @@ class Checker:
         self.strategy_expect = None
         self.next_boundary = None
         self.telemetry_requests = []
-        self.telemetry = units.Telemetry(b.electrode_count)
+        self.telemetry = LinkTelemetry(b.electrode_count)
         self.take_records = None
         self.tree_history = getattr(self, "tree_history", [])
         self.sel_history = getattr(self, "sel_history", [])
@@ -527,8 +610,10 @@ class Checker:
             enabled = self.config.field("link", "telemetry_enable")
             self.telemetry_catch_up(cycle)
             self.config.commit()
+            self.telemetry.commit(cycle, self.config.cfg("link"))
             if self.config.field("link", "telemetry_enable") and not enabled:
                 self.telemetry.idle_since = max(self.telemetry.idle_since, cycle + 1)
+                self.telemetry.idle_exact = False
             self.stim.rebuild(self.config.limit_active, self.config.field("stim", "width"))
         model_hop = self.config.field("ctl", "hop")
         r.expect("commit", hop == model_hop, "tick hop %d at %d, model %d" % (hop, cycle, model_hop))
@@ -1428,6 +1513,11 @@ def check_random_events(checker, results):
     stats = checker.stats
     setups = 1 + events.count("reset")
     commits = sum(1 for _, tag, f in checker.events if tag == "TICK" and f[0] == "boundary" and f[2] == "1")
+    meetings = {}
+    for segment in checker.telemetry_segments + [checker.telemetry]:
+        for name, count in segment.meetings.items():
+            meetings[name] = meetings.get(name, 0) + count
+    random = checker.setup["random"]
     wanted = {
         "resets": (stats.get("resets", 0), setups, setups),
         "commits": (commits, setups + events.count("commit") + 2 * events.count("violation"), None),
@@ -1438,12 +1528,19 @@ def check_random_events(checker, results):
         "frames cut by a reset": (len(checker.cut_frames), checker.setup["random"].get("resets in a frame", 0), None),
         "answers cut by a reset": (stats.get("answers_cut_by_reset", 0), checker.setup["random"].get("answers_cut", 0),
                                    None),
+        "re-requests after a time-out in a slot cycle": (meetings["slot_retry"], random.get("slot_retries", 0), None),
+        "host requests after a failure in a slot cycle": (meetings["slot_failure_host"],
+                                                          random.get("slot_failures", 0), None),
+        "time-outs in a commit cycle": (meetings["commit_timeout"], random.get("commit_timeouts", 0), None),
     }
     for name, (seen, low, high) in wanted.items():
         results.expect("testbench", seen >= low and (high is None or seen <= high),
                        "%d %s, the schedule needs %s%d" % (seen, name, "" if high == low else "at least ", low))
     results.figure("random configuration: events %s, %d commits, %d swaps, %d violations, %d records sent" % (
         events, commits, stats.get("swaps", 0), stats.get("violation_events", 0), stats.get("records_sent", 0)))
+    results.figure("telemetry meetings: %d re-requests and %d host requests after a slot time-out, %d time-outs in "
+                   "a commit cycle" % (meetings["slot_retry"], meetings["slot_failure_host"],
+                                       meetings["commit_timeout"]))
     results.figure("resets: frames cut at %s, %d slots cut, %d with an answer awaited, %d answers cut, time-out %d "
                    "ticks at the end" % (sorted(checker.cut_frames), stats.get("slots_cut_by_reset", 0),
                                          stats.get("answers_awaited_at_reset", 0),
@@ -1843,27 +1940,11 @@ def attribute_host_errors(checker, results):
         results.fail("host", "%d unexpected PSLVERR on %s to region 0x%s, answered by %s" % (count, "writes" if kind == "w" else "reads", region, owner))
 
 
-# Errors of the implant model when a reset cuts a frame: the outputs fall off the bit grid, or they fall
-# on it and the frame is decoded short.
-CUT_FRAME_ERRORS = [
-    re.compile(r"^ERROR @(\d+): implant: link_active changed off the bit grid at (\d+)$"),
-    re.compile(r"^ERROR @(\d+): implant: frame of \d+ bits at (\d+) is too short$"),
-    re.compile(r"^ERROR @(\d+): implant: frame at (\d+) has \d+ bits, records and trailer give \d+$"),
-    re.compile(r"^ERROR @(\d+): implant: crc 0x[0-9a-f]+, expected 0x[0-9a-f]+ in frame at (\d+)$"),
-]
-
-
 def scan_simulation_log(path, results):
-    """RTL assertions and testbench errors in the simulation log are failures of their owners.
-
-    Implant errors that a frame cut by reset can cause are returned instead, as (line, cycle, the cycle
-    or frame start named in the message), with the error count of the simulation, and settled once the
-    cut frames are known."""
-    cut_errors = []
-    error_count = None
+    """RTL assertions and testbench errors in the simulation log are failures of their owners."""
     if not os.path.exists(path):
         results.fail("testbench", "no simulation log")
-        return cut_errors, error_count
+        return
     finished = False
     for line in open(path, errors="replace"):
         if "Assertion failed in" in line and "in wci_tb.u_dut" in line:
@@ -1871,47 +1952,36 @@ def scan_simulation_log(path, results):
             unit = next((part[2:] for part in where.split(".") if part.startswith("u_") and part != "u_dut"), "top")
             results.fail("assert_" + unit, line.strip()[:200])
         elif line.startswith("ERROR"):
-            match = next((m for m in (p.match(line.strip()) for p in CUT_FRAME_ERRORS) if m), None)
-            if match:
-                off_grid = match.re is CUT_FRAME_ERRORS[0]
-                cut_errors.append((line.strip(), int(match.group(1)), int(match.group(2)), off_grid))
-                continue
             stage = "implant" if "implant:" in line else "host"
             results.fail(stage, line.strip()[:200])
         elif line.startswith("PASS simulation") or line.startswith("FAIL simulation"):
             finished = True
-            error_count = int(line.split()[2]) if line.startswith("FAIL") else 0
     if not finished:
         results.fail("testbench", "simulation did not reach its end")
-    return cut_errors, error_count
 
 
-def settle_cut_errors(checker, cut_errors, error_count, status, results):
-    """An implant error is accepted only for a frame that the check found cut by the reset falling in the
-    cycle before the error. The exit status is accepted only when those errors are all the simulation had."""
-    cut_frames = getattr(checker, "cut_frames", {})
-    accepted = 0
-    for line, cycle, where, off_grid in cut_errors:
-        start = cut_frames.get(cycle)
-        if start is not None and where == (cycle if off_grid else start):
-            accepted += 1
-        else:
-            results.fail("implant", line[:200])
-    if status != 0 and not (cut_errors and accepted == len(cut_errors) == error_count):
-        results.fail("testbench", "simulation exited with status %d" % status)
-    if accepted:
-        results.figure("frames cut by reset: %d implant errors of cut frames accepted" % accepted)
+def check_dropped_frames(checker, results):
+    """The implant drops exactly the frames that the trace check found cut by a reset."""
+    confirmed = set(checker.cut_frames.values())
+    for start in sorted(set(checker.dropped) - confirmed):
+        results.fail("link", "the implant dropped a frame starting at %d that the model does not expect cut" % start)
+    for start in sorted(confirmed - set(checker.dropped)):
+        results.fail("testbench", "the frame starting at %d was cut by a reset but not dropped by the implant" % start)
+    if checker.dropped:
+        results.figure("frames cut by reset: %d dropped by the implant, after %s bits" % (
+            len(checker.dropped), sorted(checker.dropped.values())))
 
 
 def main():
     test, build, folder, status = sys.argv[1], sys.argv[2], sys.argv[3], int(sys.argv[4])
     results = Results()
-    cut_errors, error_count = scan_simulation_log(os.path.join(folder, "sim.log"), results)
+    scan_simulation_log(os.path.join(folder, "sim.log"), results)
     checker = None
     try:
         checker = Checker(test, build, folder, results)
         checker.build_name = build
         checker.run()
+        check_dropped_frames(checker, results)
         attribute_host_errors(checker, results)
         checks = checker.setup["checks"]
         stats = checker.stats
@@ -1975,7 +2045,8 @@ def main():
         import traceback
         traceback.print_exc()
         results.fail("testbench", "checker crashed: %s" % error)
-    settle_cut_errors(checker, cut_errors, error_count, status, results)
+    if status != 0:
+        results.fail("testbench", "simulation exited with status %d" % status)
     for stage, messages in sorted(results.failures.items()):
         print("FAIL %s (%s): %d mismatches" % (stage, UNIT_OF_STAGE.get(stage, stage), len(messages)))
     if results.failures:

@@ -53,7 +53,9 @@ TOP_LIST := \
 	rand-small-2:small:8000000 \
 	rand-large-5:large:8000000 \
 	rand-small-3:small:8000000 \
-	rand-small-4:small:8000000
+	rand-small-4:small:8000000 \
+	rand-large-6:large:8000000 \
+	rand-small-5:small:8000000
 
 top_name = $(word 1,$(subst :, ,$(1)))
 top_build = $(word 2,$(subst :, ,$(1)))

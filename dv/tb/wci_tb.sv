@@ -141,6 +141,7 @@ module wci_tb;
       .SPACING_MIN(SPACING_MIN_TICKS)
   ) u_implant (
       .clk_i        (clk),
+      .rst_ni       (rst_n),
       .link_data_i  (link_data),
       .link_active_i(link_active),
 `ifdef WCI_GATE_LEVEL

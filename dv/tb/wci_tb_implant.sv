@@ -3,6 +3,7 @@ module wci_tb_implant #(
     parameter int unsigned SPACING_MIN = 63
 ) (
     input logic        clk_i,
+    input logic        rst_ni,
     input logic        link_data_i,
     input logic        link_active_i,
     input logic [31:0] fault_i
@@ -375,6 +376,24 @@ module wci_tb_implant #(
       add_pulse(start, width, gap, int'(electrode));
     end
   endfunction
+
+  // Drop the frame on the wire when the reset falls. The bits received up to then must still start
+  // with the sync word, and the frame is neither counted nor decoded.
+  always @(negedge rst_ni) begin
+    if (receiving) begin
+      for (int unsigned i = 0; i < bits.size() && i < 8; i++) begin
+        if (bits[i] != bit'(8'hA7 >> (7 - i))) begin
+          fail($sformatf(
+               "implant: frame cut by reset at %0d does not start with the sync word", frame_start
+               ));
+          break;
+        end
+      end
+      if (log_fd != 0) $fdisplay(log_fd, "%0d cut %0d %s", frame_start, bits.size(), raw_hex());
+      receiving = 1'b0;
+      bits.delete();
+    end
+  end
 
   // bits change every 32 cycles; each is sampled in the middle
   always @(negedge clk_i) begin

@@ -42,6 +42,9 @@ class RandomConfig:
         self.gains = None
         self.summary = {}
         self.anywhere = False
+        # Time-outs redrawn at commits come from their own stream, so the other draws of a seed stay as
+        # they were.
+        self.commit_rng = np.random.default_rng([test.setup["seed"], 1])
 
     # registers
     def draw_ctl(self):
@@ -163,9 +166,8 @@ class RandomConfig:
         f("link", "short_threshold", log_int(rng, 0, 3000))
         f("link", "open_threshold", log_int(rng, 8000, 65535))
 
-    def draw_timeout(self):
-        """A time-out that a commit never changes, because a lower one may already lie behind the count."""
-        rng = self.rng
+    def draw_timeout(self, rng=None):
+        rng = self.rng if rng is None else rng
         while True:
             if self.anywhere:
                 # often next to the answer, where the answer lands a few cycles before or after the time-out
@@ -178,10 +180,6 @@ class RandomConfig:
                 ticks = log_int(rng, 0, 65535) if rng.random() < 0.6 else int(rng.integers(236, 1500))
                 if ANSWER_TICKS[0] <= ticks <= ANSWER_TICKS[1]:
                     continue
-            # a time-out that ends on a slot makes a request due in the slot cycle, which the
-            # specification does not order
-            if ticks % 5 == 2:
-                continue
             self.test.field("link", "timeout_ticks", ticks)
             return
 
@@ -549,6 +547,8 @@ def commit_changes(config, timeline):
                             size=int(rng.integers(1, 5)), replace=False))
     for name in names:
         getattr(config, "draw_" + name)()
+    if "link" in names:
+        config.draw_timeout(config.commit_rng)
     tables = list(rng.choice(["band", "map", "limits", "zc"], size=int(rng.integers(0, 3)), replace=False))
     if "limits" in tables or "stim" in names:
         config.charge_limits()
@@ -683,6 +683,49 @@ def readback(config, timeline):
     test.read(config.node_address(tree, config.active_image, node), gen_top.store_node(trees[tree][node], test.build))
 
 
+def telemetry_meeting(config, timeline):
+    """Time-outs that end in slot cycles, a host request waiting for one, and a commit that lowers the
+    time-out below the running count."""
+    test = config.test
+    rng = config.rng
+    test.mark("meet")
+    kept = {name: test.shadow[name] for name in ("link", "stim")}
+    retries = int(rng.integers(1, 4))
+
+    # an attempt that waits for an answer that never comes
+    test.cmd("silent ffffffff")
+    test.field("link", "telemetry_enable", 1)
+    test.field("link", "keepalive_interval", 1)
+    test.field("link", "retry_limit", retries)
+    test.field("link", "timeout_ticks", int(rng.integers(20000, 65536)))
+    test.flush("link")
+    test.commit()
+    timeline.to_boundary(1)
+    timeline.wait_ms(rng.uniform(4.5, 6.0))
+
+    # Every frame is 48 bits long while stimulation is off, so a time-out of one slot period less 48
+    # ticks ends every attempt in the next slot cycle. The count has passed it at the commit.
+    hop = min(max(test.blocks["ctl"].get(test.shadow["ctl"], "hop"), 4), 32)
+    test.field("link", "timeout_ticks", 125 * hop - 48)
+    test.field("stim", "enable", 0)
+    test.flush("link")
+    test.flush("stim")
+    test.commit()
+    timeline.to_boundary(1)
+    timeline.to_slot(500)
+    high = 32 if rng.random() < 0.2 else config.build.electrode_count
+    test.write(regs.ADDR["CTRL"], regs.CTRL_TELEMETRY | int(rng.integers(0, high)) << 8)
+    timeline.wait_ms(timeline.hop_ms() * (4 * retries + 8))
+
+    test.shadow.update(kept)
+    test.cmd("silent %x" % config.silent)
+    test.flush("link")
+    test.flush("stim")
+    test.commit()
+    timeline.to_boundary(2, SLOT_DELAY + 100)
+    config.summary.setdefault("done", []).append("meet with %d retries at hop %d" % (retries, hop))
+
+
 def reset_under_traffic(config, timeline):
     test = config.test
     rng = config.rng
@@ -731,12 +774,14 @@ EVENTS = {
     "readback": readback,
     "violation": checker_violation,
     "reset": reset_under_traffic,
+    "meet": telemetry_meeting,
 }
 
 
-def random_run(test, seconds=0.08, resets=1, violations=1, anywhere=False, answers_cut=0):
+def random_run(test, seconds=0.08, resets=1, violations=1, anywhere=False, answers_cut=0, meet=False):
     """With anywhere, resets fall at any cycle and the time-out takes every value the model can order.
-    The run fails when fewer than answers_cut answers of the implant are cut by a reset."""
+    The run fails when fewer than answers_cut answers of the implant are cut by a reset. With meet, one
+    telemetry meeting event is added, and the run fails unless it reaches each of its three cases."""
     rng = test.rng
     config = RandomConfig(test)
     config.anywhere = anywhere
@@ -749,7 +794,7 @@ def random_run(test, seconds=0.08, resets=1, violations=1, anywhere=False, answe
     test.audio(front, accessory, rear)
 
     events = ["commit", "commit", "swap", "telemetry", "status", "readback"]
-    events += ["reset"] * resets + ["violation"] * violations
+    events += ["reset"] * resets + ["violation"] * violations + ["meet"] * meet
     events += [str(name) for name in rng.choice(["commit", "swap", "telemetry", "status", "readback"], size=3)]
     events = [events[i] for i in rng.permutation(len(events))]
     times = sorted(rng.uniform(2.0, seconds * 1000 - 10, len(events)))
@@ -763,7 +808,8 @@ def random_run(test, seconds=0.08, resets=1, violations=1, anywhere=False, answe
     test.cmd("readlog %04x" % regs.ADDR["DROP_COUNT"])
     test.cmd("readlog %04x" % regs.ADDR["FRAME_COUNT"])
     test.setup["random"] = dict(config.summary, events=events, program_ms=round(timeline.now, 1),
-                                answers_cut=answers_cut,
+                                answers_cut=answers_cut, slot_retries=int(meet), slot_failures=int(meet),
+                                commit_timeouts=int(meet),
                                 registers={name: "%x" % value for name, value in test.shadow.items()})
     test.setup["checks"] += ["chain", "no_drop", "records", "telemetry_model", "random_events"]
 
@@ -778,4 +824,6 @@ TESTS = {
     "rand-large-5": (lambda t: random_run(t, resets=2, anywhere=True), 124),
     "rand-small-3": (lambda t: random_run(t, resets=2, anywhere=True), 136),
     "rand-small-4": (lambda t: random_run(t, resets=2, anywhere=True, answers_cut=1), 130),
+    "rand-large-6": (lambda t: random_run(t, resets=1, meet=True), 146),
+    "rand-small-5": (lambda t: random_run(t, resets=2, anywhere=True, meet=True), 150),
 }

@@ -120,7 +120,6 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
-| The random-configuration tests never draw a telemetry time-out of 2 modulo 5, and a commit never changes the time-out | Such a time-out can end in a slot cycle, which the reference model does not yet order as the interface specification does (Top-level verification, section Random configurations) |
 | An image parity error is not provoked at the top level | The block computes parity on every host write, so only the depth bound raises the image-error interrupt in irq-image-error |
 | The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
