@@ -372,11 +372,12 @@ Units alone
 
 Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, under the port budget given
 in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
-of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. The rows of ``wci_pdm``, ``wci_fe`` and
-``wci_map`` were renewed after their last RTL change. The other rows are from an earlier run, and the only
-later edits of those units are lint sinks, which have no load. The 950 flops of ``wci_feat`` below come
-from that earlier run, and the 952 under Flops per unit from the last ``make synth`` of the whole large
-build.
+of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. Every row was taken on the current RTL. The rows of
+``wci_pdm``, ``wci_fe``, ``wci_map``, ``wci_env``, ``wci_stim``, ``wci_fft`` and ``wci_feat`` come from
+``make synth SYN_TOP=wci_<unit>``, and
+the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel`` and ``wci_link`` from ``syn/report.tcl``
+run on the synthesis step of their layouts, which is the same flow step. Alone, ``wci_feat`` has 950
+flops, against 952 under Flops per unit in the synthesis of the whole block.
 
 .. list-table::
    :header-rows: 1

@@ -132,7 +132,6 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | The first two mutant draws were run before they were committed | The first runs began 86 s before the table of the first draw was committed, and the rows of the second draw were run before their commit. Neither table was changed between its writing and its commit |
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | 93 short Metal1 rail pieces beside the SRAM macros of wci_fft are reached by no strap | Found by `check_power_grid` on the floorplan, run by hand. They must be checked again after placement, because a cell placed on one would be unpowered |
-| Nine rows of the units synthesized alone are from an earlier run | Only the rows of wci_pdm, wci_fe and wci_map were renewed. wci_feat has 950 flops in that earlier run against 952 in the synthesis of the whole block (Washoe-CI implementation, section Units alone) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed only on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay |
 | RTL runs from different random initial states have not been compared since the half-band and pre-emphasis lines and the beamformer's previous samples were reset | The gate-level test starts both of its runs from zero state. Before that change two such runs differed on the link |
