@@ -151,8 +151,8 @@ and writes nothing below ``SYN_WORK``. Its own log is ``pnr-report/<top>_<build>
    * - Total negative slack and failing endpoints, per corner and check
      - sum over the endpoints with negative slack
      - reported
-   * - Instance area and count (standard cells, macros)
-     - ``finish__design__instance__*``
+   * - Instance area and count (standard cells, macros), die area
+     - ``finish__design__instance__*``, ``finish__design__die__area``
      - reported
 
 The target fails when a file or a metric is missing or is not a number, when a pass criterion is missed,

@@ -61,6 +61,7 @@ foreach net [[ord::get_db_block] getNets] {
 set drc_errors [metric $flow_logs/5_2_route.json detailedroute__route__drc_errors]
 set final_metrics $flow_logs/6_report.json
 set area [metric $final_metrics finish__design__instance__area]
+set die_area [metric $final_metrics finish__design__die__area]
 set cells [metric $final_metrics finish__design__instance__count]
 set cells_std [metric $final_metrics finish__design__instance__count__stdcell]
 set macros [metric $final_metrics finish__design__instance__count__macros]
@@ -68,6 +69,7 @@ set macros [metric $final_metrics finish__design__instance__count__macros]
 puts [format "unrouted nets            %d" $unrouted]
 puts [format "router drc violations    %d" [expr {int($drc_errors)}]]
 puts [format "instance area            %.0f um2" $area]
+puts [format "die area                 %.0f um2" $die_area]
 puts [format "instances                %d (%d standard cells, %d macros)" \
   [expr {int($cells)}] [expr {int($cells_std)}] [expr {int($macros)}]]
 
