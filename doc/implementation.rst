@@ -596,7 +596,9 @@ Both runs start with every register and memory at zero (``+verilator+rand+reset+
 registers that are not reset start equal in both. Before the half-band and pre-emphasis lines and the
 previous samples of the beamformer were reset, two RTL runs of e2e-hop16 from different random states
 differed on the link from the first stimulation frame on, because the first microphone samples after
-reset came from the start state. Runs from random state have not been compared since that change.
+reset came from the start state. Since that change, two RTL runs from random state with seeds 1 and 7
+(``+verilator+seed+<n>``, run by hand on the binaries of ``make test``) gave equal port traces in
+telemetry (2,857,536 cycles) and in rand-small-1 (5,433,277 cycles, with resets in mid-run).
 
 Each build was run with netlists synthesized from the same sources as the RTL reference. Both builds
 were run again after the half-band and pre-emphasis lines and the beamformer's previous samples were

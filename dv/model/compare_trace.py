@@ -29,7 +29,8 @@ def read_trace(path):
         if not words or not words[0].isdigit():
             raise TraceError(f"{path}:{number}: cannot parse '{line}'")
         cycle = int(words[0])
-        if cycle <= previous:
+        # END may share the cycle of the last change
+        if cycle < previous or (cycle == previous and words[1:] != ["END"]):
             raise TraceError(f"{path}:{number}: cycle {cycle} not after {previous}")
         previous = cycle
         if words[1:] == ["END"]:

@@ -134,7 +134,6 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | 93 short Metal1 rail pieces beside the SRAM macros of wci_fft are reached by no strap | Found by `check_power_grid` on the floorplan, run by hand. They must be checked again after placement, because a cell placed on one would be unpowered |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed only on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay |
-| RTL runs from different random initial states have not been compared since the half-band and pre-emphasis lines and the beamformer's previous samples were reset | The gate-level test starts both of its runs from zero state. Before that change two such runs differed on the link |
 | The gate-level tests set no electrode fault | The fault input replayed into the netlist stays at zero, so that path is not exercised on the netlist |
 
 What was not run for this release, and is still needed, is listed in Washoe-CI implementation, section Not run.
