@@ -477,71 +477,120 @@ flops, against 952 under Flops per unit in the synthesis of the whole block.
 Layout
 ------
 
-The block is past 40,000 cells, so it is laid out unit by unit with ``make pnr SYN_TOP=wci_<unit>``,
-from the same ``syn/config.mk`` and ``syn/constraint.sdc``. The paths between units are timed only by
-``make synth`` of the whole block.
+The block is past 40,000 cells, so it is laid out unit by unit with ``make pnr``, from the same
+``syn/config.mk`` and ``syn/constraint.sdc``. The paths between units are timed only by ``make synth``
+of the whole block.
 
-``wci_arb`` was laid out with ``make pnr SYN_TOP=wci_arb`` on a core of 72,400 µm² at 35 % utilization.
-That layout was made before the lint sink of ``wci_arb`` named its unused fields one by one. The sink has
-no load, so the netlist is not expected to change, but the layout has not been repeated on the current
-RTL.
+The layouts below were run with ``make pnr-unit SYN_TOP=wci_<unit>`` on copies of the repository, two
+to eleven at a time with two threads each, and each finished layout was checked with ``make pnr-report``.
+``wci_env``, ``wci_stim``, ``wci_fft`` and ``wci_feat`` were continued from the global routing of copies
+made before the last edits of other units. ``make synth SYN_TOP=wci_<unit>`` on the current RTL gives a
+netlist byte for byte equal to the one in each of those four layouts, so they hold for the current RTL.
+The netlist of ``wci_fft`` is also the same in both builds.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - Worst setup slack
-     - Setup violations
-     - Hold violations
-   * - After clock tree synthesis
-     - +4.00 ns
-     - 0
-     - 0
-   * - After global routing
-     - +3.87 ns
-     - 0
-     - 0
-   * - Final (routed)
-     - +4.04 ns
-     - 0
-     - 0
-
-Every net is routed with no router DRC violation. The worst hold slack of the final layout is +0.19 ns at
-the fast corner, and there are no slew or capacitance violations.
-
-``wci_env``, ``wci_stim`` and ``wci_fft`` (with its two SRAM macros and the macro power grid) were
-taken through placement, clock tree synthesis and global routing, and were stopped in the first
-iterations of detailed routing before completion. The figures below are the flow's metrics after
-global routing, with parasitics estimated from the global routes, worst over both corners. They are not
-sign-off figures.
+Large build
+~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Instances
-     - Setup slack after clock tree
-     - Setup slack after global routing
-     - Hold slack after global routing
+     - Die area (µm²)
+     - Setup slack slow / fast (ns)
+     - Hold slack slow / fast (ns)
+     - ``make pnr-report``
+   * - ``wci_fft`` (two SRAM macros)
+     - 20,440
+     - 1,354,550
+     - +2.195 / +5.001
+     - +0.205 / +0.110
+     - pass
+   * - ``wci_pdm``
+     - 17,505
+     - 810,513
+     - +4.251 / +5.301
+     - +0.310 / +0.131
+     - pass
+   * - ``wci_link``
+     - 4,046
+     - 218,346
+     - +3.793 / +5.129
+     - +0.366 / +0.160
+     - pass
+   * - ``wci_arb``
+     - 1,937
+     - 93,080
+     - +4.035 / +5.222
+     - +0.392 / +0.192
+     - pass
+
+In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
+slack is 0 at both corners.
+
+The other units were stopped before their layouts finished. Their figures are the flow's metrics after clock tree synthesis and global routing, with
+parasitics estimated from the global routes, worst over both corners. They are not sign-off figures,
+and none of these units has passed ``make pnr-report``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Setup / hold slack after clock tree (ns)
+     - Setup / hold slack after global routing (ns)
+     - Stopped in
    * - ``wci_env``
      - 24,997
-     - +0.82 ns
-     - +0.85 ns
-     - +0.21 ns
+     - +0.82 / +0.20
+     - +0.85 / +0.21
+     - detailed routing, 6,392 violations after three iterations
    * - ``wci_stim``
      - 18,798
-     - +2.13 ns
-     - +1.32 ns
-     - +0.20 ns
-   * - ``wci_fft``
-     - 20,411
-     - +2.55 ns
-     - +1.32 ns
-     - +0.20 ns
+     - +2.13 / +0.20
+     - +1.32 / +0.20
+     - detailed routing, 6,939 violations after three iterations
+   * - ``wci_feat``
+     - 15,726
+     - +2.24 / +0.20
+     - +1.54 / +0.20
+     - detailed routing, 5,727 violations after three iterations
+   * - ``wci_fe``
+     - 11,938
+     - +1.67 / +0.20
+     - +0.79 / +0.21
+     - pin access of detailed routing
+   * - ``wci_tree``
+     - 11,147
+     - +0.36 / +0.20
+     - +0.03 / +0.21
+     - detailed routing, 5,976 violations after two iterations
+   * - ``wci_ctl``
+     - 10,160
+     - +3.57 / +0.20
+     - +3.03 / +0.20
+     - detailed routing, 417 violations after four iterations
+   * - ``wci_map``
+     - 
+     - +2.51 / +0.20
+     - 
+     - global routing
+   * - ``wci_sel``
+     - 
+     - +2.98 / +0.20
+     - 
+     - global routing
 
-Both sums of negative slack were 0 at every stage. The detailed router reported about 9,000 to 16,000
-open violations at the end of its first iteration for each unit, which is usual that early, and no
-iteration finished.
+The total negative slack was 0 at every stage of every unit. The setup slack of ``wci_tree`` after
+global routing (+0.03 ns) is the smallest, and its routed timing is not known.
+
+The detailed router starts from many violations for the size of the units, although global routing uses
+less than a fifth of the Metal2 to Metal5 tracks. After its first iteration it reports 1,069 violations
+for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for the units of 15,000 to 25,000
+instances, nearly all Metal2 spacing and shorts next to cell pins. Each of the first iterations of such
+a unit takes 30 to 45 minutes with two threads on a loaded machine, and the flow then repairs antennas
+and routes again, with a new pin access analysis. ``wci_env`` had run for about four and a half hours,
+three iterations of detailed routing among them, when it was stopped.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
@@ -551,7 +600,14 @@ The macro power grid was built in a floorplan of ``wci_fft``, made with the flow
 (``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk WORK_HOME=<dir> DESIGN_NAME=wci_fft
 floorplan``). All three supply pins of both macros are connected. Run by hand on that floorplan,
 ``check_power_grid -net VDD`` reports 93 short Metal1 rail pieces beside the macros that no strap reaches.
-They must be checked again after placement, because a cell placed on such a piece would be unpowered.
+In the finished layout of ``wci_fft`` the flow's final report finds every shape of ``VDD`` and ``VSS``
+connected, with a worst static drop of 4.4 mV on ``VDD`` and 7.0 mV on ``VSS``.
+
+Small build
+~~~~~~~~~~~
+
+No unit of the small build has been laid out. Every unit but ``wci_fft`` has a different netlist in the
+small build, so eleven layouts are needed (``make pnr`` lists them).
 
 Gate-level checks
 =================
@@ -667,13 +723,11 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* A finished layout of any unit but ``wci_arb``. ``wci_env``, ``wci_stim`` and ``wci_fft`` stopped in
-  detailed routing, the other units of the large build were not started, and no unit of the small build
-  was laid out. ``make pnr-report`` has therefore not been run on a finished layout.
-* A routed SRAM macro grid. ``wci_fft`` has its macros placed and its grid built, but not routed, and
-  ``wci_tree`` was not started.
-* Hold timing. Synthesis times setup only, with ideal clocks, so hold at the fast corner is known only
-  from layouts.
+* A finished layout of eight units of the large build (every unit but ``wci_fft``, ``wci_pdm``,
+  ``wci_link`` and ``wci_arb``) and of every unit of the small build (see Layout).
+* A routed layout of ``wci_tree`` with its eight macros.
+* Routed hold timing of the eight unfinished units. Synthesis times setup only, with ideal clocks, so
+  hold at the fast corner is known only from layouts.
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
   use the synthesized netlist with zero-delay cell models.
 * KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.

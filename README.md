@@ -83,7 +83,7 @@ timed by `make synth` of the whole block.
 ## Status
 
 This is a pre-release. The RTL of both builds is complete and every feature above is in it, but the
-layouts that release 1.0 needs have not been finished (see the known issues).
+layouts that release 1.0 needs have not all been finished (see the known issues).
 
 ## Measured results
 
@@ -100,7 +100,7 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.49 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 145,858 cells, 25,020 flops, 2.61 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 149,824 cells, 32,454 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | wci_arb only, before its last lint-sink edit | `pnr`, `pnr-report` |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: wci_fft, wci_pdm, wci_link and wci_arb pass, the other eight units were stopped before the end of the flow. Small build: not laid out | `pnr-large-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass (e2e-hop16 and e2e-small, traces equal over 4,745,352 and 4,737,808 cycles) | `gl-test` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.3 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
@@ -114,7 +114,7 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| Only wci_arb has a finished layout, made before a lint-sink edit of that unit | wci_env, wci_stim and wci_fft met setup and hold after global routing and were stopped in detailed routing when time ran out. The other units of the large build and every unit of the small build were not started |
+| Four of the twelve units of the large build have a finished layout, and no unit of the small build | The detailed router needs several hours for a unit of 10,000 instances or more. wci_env, wci_stim, wci_feat, wci_tree and wci_ctl were stopped in detailed routing, wci_fe in its pin access, wci_map and wci_sel in global routing, all with positive setup and hold slack at their last stage (Washoe-CI implementation, section Layout) |
 | In all-channel mode a frame with a crossfade keeps the one multiplier of wci_map busy for at least 110 cycles | wci_map takes 5 cycles a pulse record during a crossfade and 3 without (Washoe-CI interface specification, section Current mapping (wci_map), Timing), so 22 records take 110 cycles. No latency budget per unit is specified, and no test prints the time at which such a frame is ready, so its margin to the slot is not measured |
 | Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`), and the two waivers allowed are already taken by m05 and m29 |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
@@ -131,7 +131,6 @@ layouts that release 1.0 needs have not been finished (see the known issues).
 | Coverage counts both builds together | A line reached only in the large build counts as covered for the small build too (Code coverage, section Not measured) |
 | The first two mutant draws were run before they were committed | The first runs began 86 s before the table of the first draw was committed, and the rows of the second draw were run before their commit. Neither table was changed between its writing and its commit |
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
-| 93 short Metal1 rail pieces beside the SRAM macros of wci_fft are reached by no strap | Found by `check_power_grid` on the floorplan, run by hand. They must be checked again after placement, because a cell placed on one would be unpowered |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed only on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay |
 | The gate-level tests set no electrode fault | The fault input replayed into the netlist stays at zero, so that path is not exercised on the netlist |
