@@ -138,7 +138,7 @@ Results
 =======
 
 The figures below come from ``make coverage`` after a complete ``make test`` in a clean clone, in which
-all 48 tests passed (12 unit tests, 31 top-level tests and 5 gates-open comparisons). The merge read 66
+all 55 tests passed (12 unit tests, 38 top-level tests and 5 gates-open comparisons). The merge read 75
 data files.
 
 .. list-table::

@@ -89,9 +89,9 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 48 of 48 passed in the last recorded full run (12 unit tests, 31 top-level tests, 5 gates-open comparisons) | `test` |
-| Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passes in CI (no run recorded in the documents) | `lint` |
-| Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passes in CI (no run recorded in the documents) | `elab` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 55 of 55 passed in the last recorded full run (12 unit tests, 38 top-level tests, 5 gates-open comparisons) | `test` |
+| Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
+| Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 12 of 22 channels selected, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The time at which the frame is ready, which the check also prints, has not been recorded | `test-top-latency` |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
 | Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556, the rate that reached the link is not recorded), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.48 % over 0.5 s (9.32 % with gated rows counted at their parent clock) | `activity-full` |
