@@ -116,7 +116,7 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 |---|---|
 | Four of the twelve units of the large build have a finished layout, and no unit of the small build | The detailed router needs several hours for a unit of 10,000 instances or more. wci_env, wci_stim, wci_feat, wci_tree and wci_ctl were stopped in detailed routing, wci_fe in its pin access, wci_map and wci_sel in global routing, all with positive setup and hold slack at their last stage (Washoe-CI implementation, section Layout) |
 | In all-channel mode a frame with a crossfade keeps the one multiplier of wci_map busy for at least 110 cycles | wci_map takes 5 cycles a pulse record during a crossfade and 3 without (Washoe-CI interface specification, section Current mapping (wci_map), Timing), so 22 records take 110 cycles. No latency budget per unit is specified, and no test prints the time at which such a frame is ready, so its margin to the slot is not measured |
-| Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`), and the two waivers allowed are already taken by m05 and m29 |
+| Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
