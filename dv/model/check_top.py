@@ -257,13 +257,10 @@ class LinkTelemetry(units.Telemetry):
         else:
             self.idle_exact = exact
 
-    def expire(self, cycle, cfg):
-        request = self.active
-        if request is not None and request["waiting"] and request["deadline"] < cycle:
-            if request.get("commit") == request["deadline"]:
-                self.meetings["commit_timeout"] += 1
-            self.attempt_failed(request["deadline"], cfg, exact=True)
-        self.settle(cycle)
+    def timed_out(self, request, cfg):
+        if request.get("commit") == request["deadline"]:
+            self.meetings["commit_timeout"] += 1
+        self.attempt_failed(request["deadline"], cfg, exact=True)
 
     def commit(self, cycle, cfg):
         """The unit compares the new timeout_ticks from the commit cycle on. A value at or below the
@@ -271,35 +268,21 @@ class LinkTelemetry(units.Telemetry):
         request = self.active
         if request is None or not request["waiting"]:
             return
-        deadline = request["end"] + 32 * max(cfg["timeout_ticks"], 1)
+        deadline = self.deadline(request, cfg)
         if deadline <= cycle:
             deadline = cycle
             request["commit"] = cycle
         request["deadline"] = deadline
 
-    def frame(self, slot, length, cfg):
-        if self.active is None:
-            self.start(cfg)
-        request = self.active
-        if request is None or not request["pending"]:
-            return 0
+    def check_slot(self, slot, request):
         if request.get("exact"):
             # an attempt or a request that ended in the slot cycle leaves this frame without a request
             if request["retries"] and request["since"] == slot + 1:
                 self.meetings["slot_retry"] += 1
             elif not request["robin"] and request["host_waited"] and request["since"] == slot + 2:
                 self.meetings["slot_failure_host"] += 1
-        elif abs(slot - request["since"]) < 16:
-            self.ambiguous.append("request started %d cycles from the slot at %d" % (request["since"] - slot, slot))
-        if request["since"] > slot:
-            return 0
-        request["pending"] = False
-        request["id"] = self.next_id
-        self.next_id = (self.next_id + 1) % 4
-        request["end"] = slot + 32 * length
-        request["deadline"] = request["end"] + 32 * max(cfg["timeout_ticks"], 1)
-        request["waiting"] = True
-        return 0x80 | request["id"] << 5 | request["electrode"]
+        else:
+            super().check_slot(slot, request)
 
 
 class Config:

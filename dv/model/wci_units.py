@@ -616,24 +616,36 @@ class Telemetry:
         request = self.active
         if request is None or not request["pending"]:
             return 0
-        if abs(slot - request["since"]) < 16:
-            self.ambiguous.append("request started %d cycles from the slot at %d" % (request["since"] - slot, slot))
+        self.check_slot(slot, request)
         if request["since"] > slot:
             return 0
         request["pending"] = False
         request["id"] = self.next_id
         self.next_id = (self.next_id + 1) % 4
         request["end"] = slot + 32 * length
-        request["deadline"] = request["end"] + 32 * max(cfg["timeout_ticks"], 1)
+        request["deadline"] = self.deadline(request, cfg)
         request["waiting"] = True
         return 0x80 | request["id"] << 5 | request["electrode"]
+
+    def check_slot(self, slot, request):
+        """A pending request too close to the slot cannot be ordered against it."""
+        if abs(slot - request["since"]) < 16:
+            self.ambiguous.append("request started %d cycles from the slot at %d" % (request["since"] - slot, slot))
+
+    @staticmethod
+    def deadline(request, cfg):
+        """Last counted cycle of the attempt under the timeout_ticks of cfg."""
+        return request["end"] + 32 * max(cfg["timeout_ticks"], 1)
 
     def expire(self, cycle, cfg):
         """Time-outs whose last counted cycle lies before cycle."""
         request = self.active
         if request is not None and request["waiting"] and request["deadline"] < cycle:
-            self.attempt_failed(request["deadline"], cfg)
+            self.timed_out(request, cfg)
         self.settle(cycle)
+
+    def timed_out(self, request, cfg):
+        self.attempt_failed(request["deadline"], cfg)
 
     def answer(self, cycle, answer_id, electrode, impedance, corrupted, compliance, cfg):
         request = self.active

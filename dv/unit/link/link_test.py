@@ -87,13 +87,18 @@ def build_case(case, electrodes):
             expected.append(f"F {k} " + "".join(str(b) for b in bits))
         elif kind == "drop":
             expected.append(f"D {k}")
-    expected += [f"EV {e}" for e in model.events]
-    expected.append(f"Q {model.fault} {model.compliance} {model.failure} {model.seq}")
-    for e in range(electrodes):
-        expected.append(f"Z {e} {model.impedance[e] | (model.measured[e] << 16)}")
+    expected += final_lines(model, electrodes)
     if case == "telemetry" and (model.skipped == 0 or model.fault == 0):
         raise SystemExit("telemetry case exercises no faulted-electrode skip")
     return cfg, slots, expected
+
+
+def final_lines(model, electrodes, timings=()):
+    """Events, optional event timings, status and impedance table after the last slot."""
+    lines = [f"EV {e}" for e in model.events] + list(timings)
+    lines.append(f"Q {model.fault} {model.compliance} {model.failure} {model.seq}")
+    lines += [f"Z {e} {model.impedance[e] | (model.measured[e] << 16)}" for e in range(electrodes)]
+    return lines
 
 
 def build_answer_edge(electrodes):
@@ -129,10 +134,7 @@ def build_answer_edge(electrodes):
             model.answer(k, "good" if model.answer_in_time(end) else "silent", imp, 0)
         slots.append((4, 1, 1, recs, commands, answer, 0))
         expected.append(f"F {k} " + "".join(str(b) for b in bits))
-    expected += [f"EV {e}" for e in model.events]
-    expected.append(f"Q {model.fault} {model.compliance} {model.failure} {model.seq}")
-    for e in range(electrodes):
-        expected.append(f"Z {e} {model.impedance[e] | (model.measured[e] << 16)}")
+    expected += final_lines(model, electrodes)
     return cfg, slots, expected
 
 
@@ -188,11 +190,7 @@ def build_meet(electrodes):
     if carried[1] or not carried[2] or carried[3] or not carried[4] or not carried[6] \
             or not carried[9] or len(model.timings) != 2:
         raise SystemExit("meet case no longer lines attempts up with the slots")
-    expected += [f"EV {e}" for e in model.events]
-    expected += model.timings
-    expected.append(f"Q {model.fault} {model.compliance} {model.failure} {model.seq}")
-    for e in range(electrodes):
-        expected.append(f"Z {e} {model.impedance[e] | (model.measured[e] << 16)}")
+    expected += final_lines(model, electrodes, model.timings)
     return cfg, slots, expected
 
 
