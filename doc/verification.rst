@@ -210,6 +210,14 @@ comparison and test-specific check passed.
        to the first bit of its first record and the time at which the frame is ready, requires no drop
        and every compare on every path running all 12 bits
      - Latency target, features equal to thresholds in every bit
+   * - latency-all-channel
+     - large
+     - As latency, in all-channel mode with the base level at 0 and a pulse period of one window, so
+       every frame carries 22 records. Three commits of the host override switch the strategy, each
+       followed by a crossfade of 8 frames. Reports the worst latency with and without a crossfade and
+       the latest time at which a frame is ready. Fails when no measured frame has a crossfade with every
+       compare equal, when a measured frame is dropped or carries fewer records, or above 4,096 cycles
+     - Latency target with wci_map at 5 cycles per record
    * - accuracy
      - large
      - Tones from 0 to -60 dB, no AGC and no pre-emphasis. Reports the largest difference between the

@@ -1233,6 +1233,61 @@ def check_latency(checker, results):
         equal, checker.stats.get("tree_cycles", "n/a")))
 
 
+def check_crossfade_latency(checker, results):
+    start = marks_of(checker).get("measure")
+    if not results.expect("latency", start is not None, "no measure mark"):
+        return
+    samples = [cycle for cycle, tag, _ in checker.events if tag == "SAMPLE"]
+    strategy = {cycle: fields for cycle, tag, fields in checker.events if tag == "STRATEGY"}
+    ready = [(cycle, int(fields[0])) for cycle, tag, fields in checker.events if tag == "READY"]
+    handoffs = [(cycle, tag) for cycle, tag, _ in checker.events if tag in ("SEL", "MAP")]
+    equal = {h[0]: h[2] for h in checker.tree_history}
+    channels = checker.build.channel_count
+    rows = []
+    for cycle, tag, fields in checker.events:
+        if tag != "TICK" or fields[0] != "boundary" or fields[1] != "1" or cycle < start:
+            continue
+        slot = cycle + 2400
+        if slot + 1 + 32 * (48 + 40 * channels) > checker.end_cycle:
+            continue
+        frame_id = int(fields[4])
+        seen = strategy.get(cycle + 1)
+        if not results.expect("latency", seen is not None, "no strategy logged after the frame start at %d" % cycle):
+            continue
+        frame = checker.frames.get(slot + 1)
+        if not results.expect("latency", frame is not None and frame["type"] == 1,
+                              "frame of the boundary at %d missing at its slot" % cycle):
+            continue
+        results.expect("latency", len(frame["records"]) == channels, "frame at %d has %d records, the condition needs %d" % (
+            slot + 1, len(frame["records"]), channels))
+        last_sample = max((s for s in samples if s < cycle), default=cycle)
+        done = [c for c, ident in ready if cycle < c <= slot and ident == frame_id]
+        path = [c for c, _ in handoffs if cycle < c <= slot]
+        rows.append({"boundary": cycle, "fading": seen[2] == "1", "latency": slot + 1 + 32 * 31 - last_sample,
+                     "ready": done[0] - cycle if done else None, "map": path[-1] - path[0] if path else None,
+                     "equal": equal.get(cycle, False)})
+        results.expect("latency", done, "frame of the boundary at %d not ready by its slot" % cycle)
+    if not results.expect("latency", len(rows) >= 6, "only %d measured frames" % len(rows)):
+        return
+    fading = [r for r in rows if r["fading"]]
+    steady = [r for r in rows if not r["fading"]]
+    for name, group in (("with", fading), ("without", steady)):
+        if not results.expect("latency", len(group) >= 3, "only %d measured frames %s a crossfade" % (len(group), name)):
+            continue
+        spans = [r["map"] for r in group if r["map"] is not None]
+        results.figure("latency %s crossfade: %d frames, worst %d cycles, frame ready at most %d cycles after its "
+                       "boundary, selection to last mapped record %s to %s cycles, %d with every compare equal" % (
+                           name, len(group), max(r["latency"] for r in group),
+                           max(r["ready"] or 0 for r in group), min(spans, default="n/a"), max(spans, default="n/a"),
+                           sum(r["equal"] for r in group)))
+    worst = max(r["latency"] for r in rows)
+    results.figure("latency: %d records per frame, worst %d cycles, worst frame ready %d cycles after its boundary "
+                   "(slot at 2400)" % (channels, worst, max(r["ready"] or 0 for r in rows)))
+    results.expect("latency", worst <= 4096, "latency %d above 4096" % worst)
+    results.expect("latency", any(r["fading"] and r["equal"] for r in rows),
+                   "no crossfade frame with every compare equal in all 12 bits")
+
+
 def check_sleep(checker, results):
     loud = [cycle for cycle, tag, fields in checker.events if tag == "SAMPLE" and fields[1] == "1"]
     if not results.expect("sleep", len(loud) > 0, "no loud sample"):
@@ -1982,6 +2037,8 @@ def main():
             check_accuracy(checker, results)
         if "latency" in checks:
             check_latency(checker, results)
+        if "crossfade_latency" in checks:
+            check_crossfade_latency(checker, results)
         if "sleep" in checks:
             check_sleep(checker, results)
         if "activity" in checks:
@@ -2015,7 +2072,7 @@ def main():
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
-                 "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc",
+                 "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)

@@ -24,6 +24,7 @@ TOP_LIST := \
 	e2e-all-channel:large:6000000 \
 	e2e-small:small:6000000 \
 	latency:large:7000000 \
+	latency-all-channel:large:7000000 \
 	accuracy:large:7000000 \
 	reset:large:7000000 \
 	reset-small:small:7000000 \

@@ -324,6 +324,38 @@ def t_latency(test):
     test.setup["checks"] += ["chain", "no_drop", "latency"]
 
 
+def t_latency_all_channel(test):
+    periodic_setup(test, 0.075)
+    # Every channel pulses once per frame under every strategy. The noise reduction is the same for every
+    # strategy, so a switch leaves the features and the tree paths as they are.
+    test.field("sel", "all_channel", 1)
+    test.field("env", "nr_depth", 0)
+    test.field("map", "base_level", 0)
+    test.field("stim", "period", sum((16 * 125 * 16) << (16 * s) for s in range(8)))
+    test.field("arb", "dwell_frames", 8)
+    test.field("arb", "crossfade_frames", 8)
+    for block in ("sel", "env", "map", "stim", "arb"):
+        test.flush(block)
+    test.commit()
+    test.wait_ms(30)
+    test.mark("trees")
+    features = list(range(0, test.build.channel_count, 2))[:10]
+    test.cmd("trees_from_features 10 %d 0 %s" % (test.build.tree_count, " ".join(str(f) for f in features)))
+    test.setup["chain_features"] = features
+    test.swap()
+    test.wait_ms(6)
+    test.mark("measure")
+
+    # host override switches, each followed by a crossfade of 8 frames and a few frames without
+    test.field("arb", "override_enable", 1)
+    for strategy in (5, 2, 7):
+        test.field("arb", "override_strategy", strategy)
+        test.flush("arb")
+        test.commit()
+        test.wait_ms(12)
+    test.setup["checks"] += ["chain", "no_drop", "latency", "crossfade_latency"]
+
+
 def t_accuracy(test):
     standard_setup(test, hop=32, agc=False, arb_fast=False)
     test.field("fe", "preemph_enable", 0)
@@ -710,6 +742,7 @@ TESTS = {
     "e2e-all-channel": (lambda t: t_e2e(t, 16, all_channel=True), 14),
     "e2e-small": (lambda t: t_e2e(t, 8), 15),
     "latency": (t_latency, 16),
+    "latency-all-channel": (t_latency_all_channel, 37),
     "accuracy": (t_accuracy, 17),
     "reset": (t_reset, 18),
     "reset-small": (t_reset, 19),
