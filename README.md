@@ -92,7 +92,7 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 | Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 55 of 55 passed in the last recorded full run (12 unit tests, 38 top-level tests, 5 gates-open comparisons) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
-| Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 12 of 22 channels selected, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The time at which the frame is ready, which the check also prints, has not been recorded | `test-top-latency` |
+| Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400 | `test-top-latency`, `test-top-latency-all-channel` |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
 | Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556, the rate that reached the link is not recorded), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.48 % over 0.5 s (9.32 % with gated rows counted at their parent clock) | `activity-full` |
 | Enabled flop-cycles, same workload and basis over 80 ms | | 1.48 % (9.32 % with gated rows counted at their parent clock) | `test-top-activity` |
@@ -115,7 +115,6 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 | Issue | Reason |
 |---|---|
 | Four of the twelve units of the large build have a finished layout, and no unit of the small build | The detailed router needs several hours for a unit of 10,000 instances or more. wci_env, wci_stim, wci_feat, wci_tree and wci_ctl were stopped in detailed routing, wci_fe in its pin access, wci_map and wci_sel in global routing, all with positive setup and hold slack at their last stage (Washoe-CI implementation, section Layout) |
-| In all-channel mode a frame with a crossfade keeps the one multiplier of wci_map busy for at least 110 cycles | wci_map takes 5 cycles a pulse record during a crossfade and 3 without (Washoe-CI interface specification, section Current mapping (wci_map), Timing), so 22 records take 110 cycles. No latency budget per unit is specified, and no test prints the time at which such a frame is ready, so its margin to the slot is not measured |
 | Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
