@@ -12,6 +12,72 @@ VERILATOR_TB := verilator --binary --timing --assert -j $(JOBS) \
 	-CFLAGS -O1 -Irtl/include -Irtl/pkg
 SIM_ARGS := +verilator+rand+reset+2
 
+# Recipes shared by the unit tests. The first argument is the unit, which names its testbench
+# (tb_<unit>), its scripts in dv/unit/<unit> and its folder below BUILD_DIR.
+
+# one case file per build, the build is the stem: unit, sources, extra options
+define unit_cases
+@mkdir -p $(BUILD_DIR)/$(1)/$*
+python3 dv/unit/$(1)/gen_$(1)_cases.py --build $* --seed 1 --out $(BUILD_DIR)/$(1)/$*/cases.txt
+$(VERILATOR_TB) --timescale 1ns/1ps --top-module tb_$(1) --Mdir $(BUILD_DIR)/$(1)/$* \
+	$(3) rtl/pkg/wci_cfg_pkg_$*.sv $(2) > $(BUILD_DIR)/$(1)/$*/build.log 2>&1 \
+	|| { tail -n 40 $(BUILD_DIR)/$(1)/$*/build.log; exit 1; }
+$(BUILD_DIR)/$(1)/$*/Vtb_$(1) $(SIM_ARGS) +verilator+coverage+file+$(BUILD_DIR)/$(1)/$*/coverage.dat \
+	+cases=$(BUILD_DIR)/$(1)/$*/cases.txt
+endef
+
+# both builds from one recipe: unit, sources, case arguments of the large and of the small build
+define unit_pair
+mkdir -p $(BUILD_DIR)/$(1)/large $(BUILD_DIR)/$(1)/small
+python3 dv/unit/$(1)/$(1)_cases.py $(3) --out $(BUILD_DIR)/$(1)/large/cases.txt
+python3 dv/unit/$(1)/$(1)_cases.py $(4) --out $(BUILD_DIR)/$(1)/small/cases.txt
+$(VERILATOR_TB) --top-module tb_$(1) --Mdir $(BUILD_DIR)/$(1)/large/obj \
+	-o tb_$(1) rtl/pkg/wci_cfg_pkg_large.sv $(2)
+$(VERILATOR_TB) --top-module tb_$(1) --Mdir $(BUILD_DIR)/$(1)/small/obj \
+	-o tb_$(1) rtl/pkg/wci_cfg_pkg_small.sv $(2)
+$(BUILD_DIR)/$(1)/large/obj/tb_$(1) $(SIM_ARGS) +verilator+coverage+file+$(BUILD_DIR)/$(1)/large/coverage.dat \
+	+verilator+seed+5 \
+	+cases=$(BUILD_DIR)/$(1)/large/cases.txt
+$(BUILD_DIR)/$(1)/small/obj/tb_$(1) $(SIM_ARGS) +verilator+coverage+file+$(BUILD_DIR)/$(1)/small/coverage.dat \
+	+verilator+seed+6 \
+	+cases=$(BUILD_DIR)/$(1)/small/cases.txt
+endef
+
+# stimulus from the unit model, which also checks the output, the build is the stem: unit, sources
+define unit_model
+@mkdir -p $(BUILD_DIR)/$(1)/$*
+python3 dv/unit/$(1)/$(1)_model.py gen $(BUILD_DIR)/$(1)/$* $*
+$(VERILATOR_TB) --top-module tb_$(1) -Mdir $(BUILD_DIR)/$(1)/$*/obj -o tb_$(1) \
+	rtl/pkg/wci_cfg_pkg_$*.sv $(2) dv/unit/$(1)/tb_$(1).sv > $(BUILD_DIR)/$(1)/$*/build.log
+$(BUILD_DIR)/$(1)/$*/obj/tb_$(1) $(SIM_ARGS) +verilator+coverage+file+$(BUILD_DIR)/$(1)/$*/coverage.dat \
+	+stim=$(BUILD_DIR)/$(1)/$*/stimulus.txt \
+	+out=$(BUILD_DIR)/$(1)/$*/output.txt
+python3 dv/unit/$(1)/$(1)_model.py check $(BUILD_DIR)/$(1)/$* $*
+endef
+
+# both builds compiled in parallel, then every scenario on each: unit, sources, scenarios
+define unit_scenarios
+@set -e; for b in large small; do \
+  mkdir -p $(BUILD_DIR)/$(1)/$$b; \
+  ( $(VERILATOR_TB) --top-module tb_$(1) -Mdir $(BUILD_DIR)/$(1)/$$b/obj -o tb_$(1) \
+    rtl/pkg/wci_cfg_pkg_$$b.sv rtl/pkg/wci_pkg.sv $(2) dv/unit/$(1)/tb_$(1).sv \
+    > $(BUILD_DIR)/$(1)/$$b/build.log 2>&1; echo $$? > $(BUILD_DIR)/$(1)/$$b/build.rc ) & \
+done; wait; \
+for b in large small; do \
+  if [ "$$(cat $(BUILD_DIR)/$(1)/$$b/build.rc)" != 0 ]; then \
+    tail -n 30 $(BUILD_DIR)/$(1)/$$b/build.log; exit 1; fi; \
+  for c in $(3); do \
+    out=$(BUILD_DIR)/$(1)/$$b/$$c; \
+    python3 -B dv/unit/$(1)/$(1)_test.py gen $$b $$c $$out; \
+    $(BUILD_DIR)/$(1)/$$b/obj/tb_$(1) $(SIM_ARGS) +verilator+coverage+file+$$out.dat \
+      +scenario=$$out.scn +out=$$out.obs \
+      > $$out.log 2>&1 || { tail -n 20 $$out.log; exit 1; }; \
+    if grep -q "%Error" $$out.log; then grep "%Error" $$out.log | head; exit 1; fi; \
+    printf "%s " $$b; python3 -B dv/unit/$(1)/$(1)_test.py check $$b $$c $$out; \
+  done; \
+done
+endef
+
 TESTS :=
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tb/test.mk

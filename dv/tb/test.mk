@@ -64,12 +64,18 @@ top_limit = $(word 3,$(subst :, ,$(1)))
 TOP_NAMES := $(foreach entry,$(TOP_LIST),$(call top_name,$(entry)))
 TOP_RUNS := $(foreach name,$(TOP_NAMES),$(BUILD_DIR)/$(name)/sim.status)
 
+# Every Vwci_tb target is built with this recipe. The arguments are the Verilator command and the
+# design sources, which come ahead of the memory models and the testbench.
+define tb_build
+@mkdir -p $(dir $@)
+$(1) $(2) $(MACRO_MODELS) $(TOP_TB_SOURCES) --top-module wci_tb \
+	--timescale 1ns/1ps -Mdir $(dir $@) -o Vwci_tb > $(dir $@)/build.log 2>&1 || \
+	(tail -n 40 $(dir $@)/build.log; exit 1)
+endef
+
 # one testbench binary per build, shared by the tests of that build
 $(BUILD_DIR)/top-%/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
-	@mkdir -p $(dir $@)
-	$(VERILATOR_TB) -f $(TOP_FLIST_$*) $(MACRO_MODELS) $(TOP_TB_SOURCES) --top-module wci_tb \
-		--timescale 1ns/1ps -Mdir $(dir $@) -o Vwci_tb > $(dir $@)/build.log 2>&1 || \
-		(tail -n 40 $(dir $@)/build.log; exit 1)
+	$(call tb_build,$(VERILATOR_TB),-f $(TOP_FLIST_$*))
 
 # Every sim.status target runs the testbench with this recipe. The arguments are the run folder,
 # binary, plusargs, program, cycle limit, the optional outputs (coverage, trace) and empty, which
@@ -82,10 +88,15 @@ define sim_run
 	> $(1)/sim.log 2>&1; echo $$? > $@
 endef
 
-define TOP_RUN
+# program of a test, by name and build
+define TOP_PROGRAM
 $(BUILD_DIR)/$(1)/program.txt: $(TOP_MODEL_SOURCES)
 	@rm -rf $(BUILD_DIR)/$(1) && mkdir -p $(BUILD_DIR)/$(1)
 	@$(TOP_GEN) $(1) $(2) $(BUILD_DIR)/$(1)
+endef
+
+define TOP_RUN
+$(call TOP_PROGRAM,$(1),$(2))
 
 $(BUILD_DIR)/$(1)/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_DIR)/$(1)/program.txt
 	$$(call sim_run,$(BUILD_DIR)/$(1),$(BUILD_DIR)/top-$(2)/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/$(1)/program.txt,$(3),coverage trace)
@@ -129,14 +140,9 @@ ACTIVITY_FULL_LIMIT := 36000000
 ACTIVITY_FULL_VERILATOR := $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB))
 
 $(BUILD_DIR)/activity-bin/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
-	@mkdir -p $(dir $@)
-	$(ACTIVITY_FULL_VERILATOR) -f $(TOP_FLIST_large) $(MACRO_MODELS) $(TOP_TB_SOURCES) --top-module wci_tb \
-		--timescale 1ns/1ps -Mdir $(dir $@) -o Vwci_tb > $(dir $@)/build.log 2>&1 || \
-		(tail -n 40 $(dir $@)/build.log; exit 1)
+	$(call tb_build,$(ACTIVITY_FULL_VERILATOR),-f $(TOP_FLIST_large))
 
-$(BUILD_DIR)/activity-full/program.txt: $(TOP_MODEL_SOURCES)
-	@rm -rf $(BUILD_DIR)/activity-full && mkdir -p $(BUILD_DIR)/activity-full
-	@$(TOP_GEN) activity-full large $(BUILD_DIR)/activity-full
+$(eval $(call TOP_PROGRAM,activity-full,large))
 
 $(BUILD_DIR)/activity-full/sim.status: $(BUILD_DIR)/activity-bin/Vwci_tb $(BUILD_DIR)/activity-full/program.txt
 	$(call sim_run,$(BUILD_DIR)/activity-full,$(BUILD_DIR)/activity-bin/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/activity-full/program.txt,$(ACTIVITY_FULL_LIMIT))
