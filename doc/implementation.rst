@@ -615,7 +615,9 @@ Gate-level checks
 Two targets check the synthesized netlist (``1_2_yosys.v`` below ``SYN_WORK``) of the build given by
 ``GL_BUILD`` (``large`` or ``small``). When the netlist is missing or older than the RTL, the target runs
 ``make synth`` for that build first, so the netlist and the RTL reference come from the same sources.
-Neither target is part of CI.
+``GL_NETLIST`` names another netlist and ``GL_TEST`` another top-level test. The testbench of the
+netlist and the reset check are placed in ``gl-<build>`` below ``BUILD_DIR`` and the runs of a test in
+``gl-<build>-<test>``, so the tests of one build share the testbench. Neither target is part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -626,6 +628,9 @@ Neither target is part of CI.
      - e2e-hop16 on the netlist, port trace equal to the RTL run in every cycle
    * - ``make gl-test GL_BUILD=small``
      - e2e-small on the netlist, port trace equal to the RTL run in every cycle
+   * - ``make gl-test GL_BUILD=large GL_TEST=telemetry``, ``make gl-test GL_BUILD=small GL_TEST=telemetry``
+     - telemetry on the netlist, port trace equal to the RTL run in every cycle, and every electrode fault
+       of the RTL run replayed
    * - ``make gl-reset GL_BUILD=large``, ``make gl-reset GL_BUILD=small``
      - netlist started from X in Icarus, every control output known after reset
 
@@ -643,10 +648,23 @@ the reset release for the hold-off check of the implant model from a copy of the
 testbench, and replays the electrode faults from the monitor log of the RTL run. Program commands that
 need internal nets (``wait_tick``, ``wait_asleep``, ``freeze_fft``) fail in this build.
 
+The netlist sets its electrode faults from the telemetry answers of the implant model, as the RTL does.
+The implant model needs the fault bits to reject a record for a faulted electrode, and the netlist run
+takes them from the ``FAULT`` lines of the RTL monitor log, each applied in the cycle it was logged in.
+The netlist run prints the number of replayed changes and how many of them leave a fault set. Both
+counts must equal those of the RTL log, so a test that sets faults fails if none reach the implant
+model.
+
 The whole test program runs first on the RTL testbench and then on the netlist. Both runs must end
 without an implant, APB or assertion error, and ``dv/model/compare_trace.py`` must find the two port
 traces equal in every cycle. The model comparison of ``check_top.py`` needs the monitor log, so it is not
 run on the netlist.
+
+e2e-hop16 and e2e-small set no electrode fault. In telemetry (Top-level verification, section Tests)
+electrode 5 answers as open and electrode 9 as shorted until both are given a normal impedance, and the
+test uses none of the commands above. It belongs to the large build in ``make test``. The program that
+``gen_top.py`` writes for the small build is not in the suite, so its RTL reference run was checked by
+hand with ``check_top.py``.
 
 Both runs start with every register and memory at zero (``+verilator+rand+reset+0``), so the datapath
 registers that are not reset start equal in both. Before the half-band and pre-emphasis lines and the
@@ -658,9 +676,13 @@ telemetry (2,857,536 cycles) and in rand-small-1 (5,433,277 cycles, with resets 
 
 Each build was run with netlists synthesized from the same sources as the RTL reference. Both builds
 were run again after the half-band and pre-emphasis lines and the beamformer's previous samples were
-reset, with the same figures as before. Neither
-test sets an electrode fault, so the replayed fault input stays at zero. Building the gate-level testbench
-takes about 20 minutes and each run about 4 minutes on a loaded machine.
+reset, with the same figures as before. The telemetry runs used netlists synthesized from the sources
+of the RTL reference as well. In both builds the RTL run logged three fault changes, two of them with a
+fault set (electrode 5, then electrodes 5 and 9) and the last clearing both, and the netlist run
+replayed exactly these. The large netlist was also run by hand with a fault log altered to fault every
+electrode from the first change on, and the implant model rejected the records that followed, so the
+replayed bits reach its check. Building the gate-level testbench takes 15 to 20 minutes and each run 2
+to 5 minutes on a loaded machine.
 
 .. list-table::
    :header-rows: 1
@@ -680,6 +702,16 @@ takes about 20 minutes and each run about 4 minutes on a loaded machine.
      - 4,737,808
      - 140 (528), one keepalive
      - pass, traces equal over 240,133 lines
+   * - large
+     - telemetry
+     - 2,857,536
+     - 88 (688)
+     - pass, traces equal over 153,380 lines, 3 fault changes replayed
+   * - small
+     - telemetry
+     - 2,849,976
+     - 87 (542)
+     - pass, traces equal over 148,730 lines, 3 fault changes replayed
 
 Reset check
 -----------

@@ -103,6 +103,8 @@ module wci_tb;
   logic [2:0] reset_stage_q;
   logic release_q = 1'b0;
   logic [31:0] fault_replay = '0;
+  int unsigned fault_changes = 0;
+  int unsigned fault_changes_set = 0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reset_stage_q <= '0;
@@ -130,6 +132,8 @@ module wci_tb;
         if ($sscanf(line, "%d FAULT %h", at, value) == 2) begin
           wait (cycle >= at);
           fault_replay = value;
+          fault_changes++;
+          if (value != '0) fault_changes_set++;
         end
       end
     end
@@ -201,6 +205,9 @@ module wci_tb;
     $display("implant: %0d frames (%0d keepalive), %0d records, %0d bad", u_implant.frames,
              u_implant.keepalives, u_implant.records, u_implant.bad_frames);
     $display("apb: %0d transfers, at most %0d wait states", u_apb.transfers, u_apb.wait_states_max);
+`ifdef WCI_GATE_LEVEL
+    $display("fault replay: %0d changes, %0d with a fault set", fault_changes, fault_changes_set);
+`endif
     if (error_count == 0) $display("PASS simulation (%0d cycles)", cycle);
     else $display("FAIL simulation: %0d errors", error_count);
     $fflush();

@@ -101,7 +101,7 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 | Cells, flops and area, large build | | 145,858 cells, 25,020 flops, 2.61 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 149,824 cells, 32,454 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: wci_fft, wci_pdm, wci_link and wci_arb pass, the other eight units were stopped before the end of the flow. Small build: not laid out | `pnr-large-<unit>` (`pnr-unit`, `pnr-report`) |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass (e2e-hop16 and e2e-small, traces equal over 4,745,352 and 4,737,808 cycles) | `gl-test` |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass e2e-hop16 and e2e-small (traces equal over 4,745,352 and 4,737,808 cycles) and telemetry, which sets electrode faults (traces equal over 2,857,536 and 2,849,976 cycles, the 3 fault changes of the RTL run replayed) | `gl-test`, `gl-test GL_TEST=telemetry` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.3 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
 | Mutants | 30 rows, 15 of them control, at most two waived | 27 killed, 2 waived as proven equivalent, 1 equivalent survivor (m32) listed as a known issue | `mutants` |
@@ -132,6 +132,5 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed only on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay |
-| The gate-level tests set no electrode fault | The fault input replayed into the netlist stays at zero, so that path is not exercised on the netlist |
 
 What was not run for this release, and is still needed, is listed in Washoe-CI implementation, section Not run.
