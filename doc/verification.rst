@@ -113,8 +113,13 @@ state, so a mismatch names the unit that produced it.
      - Compared with
    * - Decimators
      - The logged PDM bits through a fifth-order CIC by 20 and the two half-band filters of the
-       specification with scipy.signal in floating point, scaled by the microphone gain
-     - Microphone samples, within 8 LSB, best of seven alignments
+       specification with scipy.signal in floating point, scaled by the microphone gain in force at each
+       set, over every reset segment
+     - Microphone samples, within 8 LSB, best of seven alignments common to all segments
+   * - Mixer
+     - The accessory word sent in the TDM period before each set, scaled by the accessory gain and enable
+       in force at the set
+     - Accessory samples, exact
    * - Timebase and commit
      - First boundary at cycle 28,512 after release, next boundary after hop samples, commit flag at
        the first boundary after a commit request
@@ -380,8 +385,9 @@ accessory slots carry a tone or noise of up to full scale that stops in the sile
      - HOP from 4 to 32, in one draw of five from 0 to 63 (clamped at the commit), SLEEP_SAMPLES 0, from
        24 to 400, from 24 to 1,200 or from 0 to 65,535
    * - PDM
-     - Microphone gains once per run (front 0.35 to 2 in magnitude, rear over its range), accessory
-       gain, enable and slot
+     - Microphone gains, accessory gain, enable and slot, at the setup and again at every commit. The
+       front gain lies from 0.35 to 2 in magnitude, except in one redraw of five, which takes the whole
+       Q2.14 range like the rear gain
    * - FE, FFT, ENV, FEAT
      - Every field over its range, the wake threshold from 1 to 30,000
    * - TREE
@@ -421,7 +427,8 @@ five.
    * - Event
      - Action
    * - Commit
-     - One to four register blocks and up to two tables drawn again and committed together
+     - The PDM block, one to four other register blocks and up to two tables drawn again and committed
+       together
    * - Image swap
      - A new image written to the inactive image and swapped in. In two draws of five one tree loops, so
        its engine stops with a depth error and the arbiter falls back
@@ -534,8 +541,22 @@ answering 0.15 ms before it, and the time-out never lies within 200 to 235 ticks
 rand-small-3 to rand-small-5 have none of these limits. They draw the time-out from 196 to 235 ticks in
 two draws of five, so that the answers complete a few cycles before or after it. From a commit until the
 first frame under the new values the implant checks the looser of the old and the new rules, widths and
-charge limits. The microphone gains stay fixed, because the decimator check scales the whole run by one
-gain.
+charge limits.
+
+The PDM block is drawn again at every commit and at every reset that draws the configuration anew. The
+microphone gains after the first draw, and the whole block at a commit, come from a random stream of their
+own, so the other draws of a seed are those listed for each test above.
+
+The interface specification applies the gains and the accessory enable in force when a set is emitted, at
+c = 42, and reads the TDM slot at bit 0 of the period that receives the word (sections Accessory receiver and
+Mixer). A commit at c = 512 therefore changes the gains from the next set on, which still carries the word of
+the old slot. The decimator check scales each set by the gains in force at its emission and compares every
+reset segment, with one alignment for all segments. It reports how many gain changes fall between two sets
+with enough sound that a gain taken one set early or late would miss by more than 16 LSB. The accessory
+samples are compared exactly with the mixer formula, using the TDM word that the testbench sent in the period
+before the set, and the check reports how many sets the gains of the set before, or the slot of the emission
+period, would change. The first set after each release is left out, because the testbench loads a new word
+only at a rising bit clock with the frame sync, and the bit clock is held high in reset.
 
 Each test runs the chain, no-drop and record checks, compares the telemetry field of every frame, the
 link status events, the fault bits, ``irq_o`` and the status reads with the model across resets, and

@@ -456,6 +456,7 @@ class Checker:
                 self.linkreq[cycle] = [int(x) for x in fields]
         self.reset_models(None)
         self.release = None
+        self.pdm_history = []
         for cycle, _, tag, fields in merged:
             handler = getattr(self, "on_" + tag, None)
             if handler is not None:
@@ -519,6 +520,7 @@ class Checker:
             self.telemetry.cut(cycle)
         if fields[0] == "1":
             self.reset_models(cycle)
+            self.pdm_history.append((cycle, self.config.committed["pdm"]))
             self.release = cycle
             self.next_boundary = cycle + 7 * 4000 + 512
             self.count("resets")
@@ -593,6 +595,7 @@ class Checker:
             enabled = self.config.field("link", "telemetry_enable")
             self.telemetry_catch_up(cycle)
             self.config.commit()
+            self.pdm_history.append((cycle, self.config.committed["pdm"]))
             self.telemetry.commit(cycle, self.config.cfg("link"))
             if self.config.field("link", "telemetry_enable") and not enabled:
                 self.telemetry.idle_since = max(self.telemetry.idle_since, cycle + 1)
@@ -1311,58 +1314,167 @@ def check_sleep(checker, results):
     results.expect("sleep", checker.stats.get("keepalives", 0) > 0, "no keepalive frame while asleep")
 
 
-def check_decimator(checker, results):
-    """PDM bits through a CIC and the two half-bands with scipy.signal, against the microphone samples."""
+def pdm_fields(value):
+    """Mixer fields of a PDM block value, at the bit positions of the register specification."""
+    words = [(value >> (32 * k)) & 0xFFFFFFFF for k in range(2)]
+    return {"mic": [model.signed(words[0] & 0xFFFF, 16), model.signed(words[0] >> 16, 16)],
+            "accessory_gain": model.signed(words[1] & 0xFFFF, 16),
+            "accessory_enable": words[1] >> 16 & 1, "tdm_slot": words[1] >> 17 & 1}
+
+
+def pdm_in_force(checker):
+    """The committed PDM block at any cycle, from the releases and commits of the replay."""
+    history = checker.pdm_history
+    starts = [cycle for cycle, _ in history]
+
+    def at(cycle):
+        index = bisect.bisect_right(starts, cycle) - 1
+        return pdm_fields(history[max(index, 0)][1])
+    return at
+
+
+def pdm_segments(checker):
+    """PDM periods and microphone sets between one release of the reset and the next."""
+    releases = [c for c, tag, f in checker.events if tag == "RST" and f[0] == "1"]
+    segments = []
+    for index, start in enumerate(releases):
+        end = releases[index + 1] if index + 1 < len(releases) else None
+        inside = [(c, tag, f) for c, tag, f in checker.events if c > start and (end is None or c < end)]
+        bits = [f for c, tag, f in inside if tag == "PDM"]
+        mics = [(c, [int(x) for x in f]) for c, tag, f in inside if tag == "MIC"]
+        segments.append((start, bits, mics))
+    return segments
+
+
+def decimator_chain(bits, mic):
+    """Unscaled 16 kHz output of the CIC and the two half-bands, in floating point."""
     from scipy import signal
-    release = [c for c, tag, f in checker.events if tag == "RST" and f[0] == "1"]
-    end = release[1] if len(release) > 1 else None
-    bits = [(c, f) for c, tag, f in checker.events if tag == "PDM" and c > release[0] and (end is None or c < end)]
-    mics = [(c, [int(x) for x in f]) for c, tag, f in checker.events if tag == "MIC" and c > release[0]
-            and (end is None or c < end)]
-    if not results.expect("pdm", len(bits) > 200 and len(mics) > 200, "too few PDM periods logged"):
+    stream = []
+    for fields in bits:
+        word = int(fields[mic], 16)
+        stream += [1.0 if (word >> (79 - k)) & 1 else -1.0 for k in range(80)]
+    x = np.concatenate([np.zeros(4), np.array(stream)])
+    cic = signal.lfilter(np.ones(20), [1.0], x)
+    for _ in range(4):
+        cic = signal.lfilter(np.ones(20), [1.0], cic)
+    cic = cic[19::20]
+    hb1 = np.zeros(11)
+    hb1[[5 - 1, 5 + 1]] = 51481
+    hb1[[5 - 3, 5 + 3]] = -10323
+    hb1[[5 - 5, 5 + 5]] = 1848
+    hb1[5] = 85899
+    hb2 = np.zeros(23)
+    for j, c in enumerate([40990, -11837, 5274, -2335, 886, -243]):
+        hb2[[11 - (2 * j + 1), 11 + (2 * j + 1)]] = c
+    hb2[11] = 65536
+    stage1 = signal.lfilter(hb1 / 2 ** 18, [1.0], cic)[1::2]
+    return signal.lfilter(hb2 / 2 ** 19, [1.0], stage1)[1::2]
+
+
+def check_decimator(checker, results):
+    """PDM bits through a CIC and the two half-bands with scipy.signal, scaled by the gain in force when
+    each set is emitted, against the microphone samples of every reset segment."""
+    segments = pdm_segments(checker)
+    if not results.expect("pdm", segments and len(segments[0][1]) > 200 and len(segments[0][2]) > 200,
+                          "too few PDM periods logged"):
         return
-    gains = checker.setup.get("mic_gain", [16384, 16384])
+    in_force = pdm_in_force(checker)
+    # the first sets of a segment cover the filter start, past the reach of the alignments below
+    skip = 20
+    compared = [s for s in segments if len(s[2]) > skip and len(s[1]) > skip]
     worst = []
+    changes, timed = 0, 0
     for mic in range(checker.build.mic_count):
-        stream = []
-        for _, fields in bits:
-            word = int(fields[mic], 16)
-            stream += [1.0 if (word >> (79 - k)) & 1 else -1.0 for k in range(80)]
-        x = np.concatenate([np.zeros(4), np.array(stream)])
-        cic = signal.lfilter(np.ones(20), [1.0], x)
-        for _ in range(4):
-            cic = signal.lfilter(np.ones(20), [1.0], cic)
-        cic = cic[19::20]
-        hb1 = np.zeros(11)
-        hb1[[5 - 1, 5 + 1]] = 51481
-        hb1[[5 - 3, 5 + 3]] = -10323
-        hb1[[5 - 5, 5 + 5]] = 1848
-        hb1[5] = 85899
-        hb2 = np.zeros(23)
-        for j, c in enumerate([40990, -11837, 5274, -2335, 886, -243]):
-            hb2[[11 - (2 * j + 1), 11 + (2 * j + 1)]] = c
-        hb2[11] = 65536
-        stage1 = signal.lfilter(hb1 / 2 ** 18, [1.0], cic)[1::2]
-        stage2 = signal.lfilter(hb2 / 2 ** 19, [1.0], stage1)[1::2] * gains[mic] / 16384.0
-        # the mixer saturates the scaled sample to 20 bits
-        stage2 = np.clip(stage2, -2 ** 19, 2 ** 19 - 1)
-        seen = np.array([m[1][mic] for m in mics], dtype=float)
+        runs = []
+        for start, bits, mics in compared:
+            chain = decimator_chain(bits, mic)
+            seen = np.array([m[1][mic] for m in mics[skip:]], dtype=float)
+            gains = np.array([in_force(m[0])["mic"][mic] for m in mics[skip:]], dtype=float)
+            runs.append((chain, seen, gains))
+        # one alignment for every segment, because each starts from the reset state
         best = None
         for lag in range(-3, 4):
-            a = seen[20:]
-            b = stage2[20 - 1 + lag:20 - 1 + lag + len(a)]
-            n = min(len(a), len(b))
-            if n < 100:
-                continue
-            error = np.max(np.abs(a[:n] - b[:n]))
-            if best is None or error < best[0]:
-                best = (error, lag, np.sqrt(np.mean(b[:n] ** 2)))
+            error, count, power = 0.0, 0, 0.0
+            for chain, seen, gains in runs:
+                unscaled = chain[skip - 1 + lag:skip - 1 + lag + len(seen)]
+                n = min(len(seen), len(unscaled))
+                # the mixer saturates the scaled sample to 20 bits
+                expected = np.clip(unscaled[:n] * gains[:n] / 16384.0, -2 ** 19, 2 ** 19 - 1)
+                if n:
+                    error = max(error, float(np.max(np.abs(seen[:n] - expected))))
+                    power += float(np.sum(expected ** 2))
+                count += n
+            if count >= 100 and (best is None or error < best[0]):
+                best = (error, lag, math.sqrt(power / count), count)
         worst.append(best)
-        if results.expect("pdm", best is not None and best[0] <= 8, "microphone %d differs from the scipy chain by %s LSB" % (
+        if not results.expect("pdm", best is not None and best[0] <= 8, "microphone %d differs from the scipy chain by %s LSB" % (
                 mic, None if best is None else "%.1f" % best[0])):
-            pass
-    results.figure("decimator: largest difference to the scipy.signal chain %s LSB (signal rms %s)" % (
-        ", ".join("%.2f" % w[0] for w in worst if w), ", ".join("%.0f" % w[2] for w in worst if w)))
+            continue
+        # a change is timed when the gain of the set before it, or after it, would miss by over 16 LSB
+        for chain, seen, gains in runs:
+            unscaled = chain[skip - 1 + best[1]:skip - 1 + best[1] + len(seen)]
+            for k in range(1, min(len(seen), len(unscaled))):
+                if gains[k] != gains[k - 1]:
+                    changes += 1
+                    step = abs(gains[k] - gains[k - 1]) / 16384.0
+                    timed += min(abs(unscaled[k]), abs(unscaled[k - 1])) * step > 16
+    results.figure("decimator: largest difference to the scipy.signal chain %s LSB (signal rms %s) over %d of %d "
+                   "reset segments, %d of %d gain changes timed to the set" % (
+                       ", ".join("%.2f" % w[0] for w in worst if w), ", ".join("%.0f" % w[2] for w in worst if w),
+                       len(compared), len(segments), timed, changes))
+
+
+def check_accessory(checker, results):
+    """Accessory samples against the TDM words of the stimulus, through the mixer formula."""
+    start = marks_of(checker).get("audio")
+    path = os.path.join(checker.folder, "stimulus.txt")
+    if not results.expect("pdm", start is not None and os.path.exists(path), "no audio mark or stimulus file"):
+        return
+    slots = []
+    for line in open(path):
+        words = line.split()
+        slots.append([model.signed(int(float(words[2 + k])) & 0xFFFF, 16) for k in range(2)])
+    in_force = pdm_in_force(checker)
+
+    def mixed(cycle, gain_at, slot_at):
+        fields = in_force(gain_at)
+        if not fields["accessory_enable"]:
+            return 0
+        # the testbench sends the word of the stimulus sample that it has reached at the frame sync
+        index = (cycle - 4042 - start) // 4000
+        word = slots[index][in_force(slot_at)["tdm_slot"]] if 0 <= index < len(slots) else 0
+        value = (word * 16 * fields["accessory_gain"] + 2 ** 13) >> 14
+        return min(max(value, -2 ** 19), 2 ** 19 - 1)
+
+    sets = []
+    for _, _, mics in pdm_segments(checker):
+        # The testbench reloads its TDM word only at a rising bit clock with the frame sync, and the bit
+        # clock is held high in reset, so the word of the first period after a release is not known.
+        sets += [(cycle, values[2]) for cycle, values in mics[1:]]
+    if not checker.build.has_accessory:
+        wrong = [s for s in sets if s[1] != 0]
+        results.figure("mixer: %d accessory samples, %d of them not zero" % (len(sets), len(wrong)))
+        results.expect("pdm", not wrong, "accessory %d at %d in a build without accessory input" % (
+            wrong[0][1], wrong[0][0]) if wrong else "")
+        return
+    if not results.expect("pdm", len(sets) > 200, "too few accessory samples logged"):
+        return
+
+    # gains and enable of the emission, slot read at bit 0 of the period before
+    wrong, late_gain, late_slot = [], 0, 0
+    for cycle, seen in sets:
+        value = mixed(cycle, cycle, cycle - 4000 + 21)
+        if seen != value:
+            wrong.append((cycle, seen, value))
+        late_gain += mixed(cycle, cycle - 4000, cycle - 4000 + 21) != value
+        late_slot += mixed(cycle, cycle, cycle) != value
+    loud = sum(1 for cycle, seen in sets if seen != 0)
+    results.figure("mixer: %d accessory samples, %d of them not zero, %d differ from the mixer formula, %d would "
+                   "differ with the gains of the set before, %d with the slot of the emission period" % (
+                       len(sets), loud, len(wrong), late_gain, late_slot))
+    if wrong:
+        cycle, seen, value = wrong[0]
+        results.fail("pdm", "accessory %d at %d, model %d (%d samples differ)" % (seen, cycle, value, len(wrong)))
 
 
 def marks_of(checker):
@@ -2045,6 +2157,7 @@ def main():
             check_activity(checker, results)
         if "chain" in checks:
             check_decimator(checker, results)
+            check_accessory(checker, results)
         if "full_windows" in checks:
             check_full_windows(checker, results)
         if "lockout" in checks:

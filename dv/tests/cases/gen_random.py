@@ -45,6 +45,7 @@ class RandomConfig:
         # Time-outs redrawn at commits come from their own stream, so the other draws of a seed stay as
         # they were.
         self.commit_rng = np.random.default_rng([test.setup["seed"], 1])
+        self.gain_rng = np.random.default_rng([test.setup["seed"], 2])
 
     # registers
     def draw_ctl(self):
@@ -54,14 +55,22 @@ class RandomConfig:
         sleep = [0, log_int(rng, 24, 400), log_int(rng, 24, 1200), log_int(rng, 0, 65535)][int(rng.integers(0, 4))]
         self.test.field("ctl", "sleep_samples", sleep)
 
-    def draw_pdm(self):
-        rng = self.rng
-        # The microphone gains are drawn once per run, because the decimator check scales the whole
-        # run by one gain. The front gain stays above a third of unity so the path hears the stimulus.
-        if self.gains is None:
+    def mic_gains(self, rng):
+        # Most front gains lie above a third of unity so the path hears the stimulus. After the first
+        # draw one in five takes the whole Q2.14 range.
+        if self.gains is not None and rng.random() < 0.2:
+            front = int(rng.integers(-(1 << 15), 1 << 15))
+        else:
             magnitude = rng.uniform(0.35, 2.0)
             front = min(int(magnitude * 16384), 32767) * (1 if rng.random() < 0.8 else -1)
-            self.gains = (signed_word(front, 16), int(rng.integers(0, 1 << 16)))
+        return signed_word(front, 16), int(rng.integers(0, 1 << 16))
+
+    def draw_pdm(self, rng=None):
+        # Only the first microphone gains of a run come from the main stream. Later ones, and every
+        # field drawn at a commit, come from a stream of their own, so the other draws of a seed stay
+        # as they were.
+        self.gains = self.mic_gains(self.rng if self.gains is None else self.gain_rng)
+        rng = self.rng if rng is None else rng
         self.test.field("pdm", "mic0_gain", self.gains[0])
         self.test.field("pdm", "mic1_gain", self.gains[1])
         self.test.field("pdm", "accessory_gain", int(rng.integers(0, 1 << 16)))
@@ -549,6 +558,8 @@ def commit_changes(config, timeline):
         getattr(config, "draw_" + name)()
     if "link" in names:
         config.draw_timeout(config.commit_rng)
+    config.draw_pdm(config.gain_rng)
+    test.flush("pdm")
     tables = list(rng.choice(["band", "map", "limits", "zc"], size=int(rng.integers(0, 3)), replace=False))
     if "limits" in tables or "stim" in names:
         config.charge_limits()

@@ -182,9 +182,6 @@ class Test:
         self.setup["audio_samples"] = len(mic)
 
     def save(self):
-        pdm = self.blocks["pdm"]
-        self.setup["mic_gain"] = [model.signed(pdm.get(self.shadow["pdm"], "mic0_gain"), 16),
-                                  model.signed(pdm.get(self.shadow["pdm"], "mic1_gain"), 16)]
         self.cmd("finish")
         with open(os.path.join(self.out_dir, "program.txt"), "w") as handle:
             handle.write("\n".join(self.lines) + "\n")

@@ -123,7 +123,7 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 | The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
 | In the random-configuration tests the implant checks the looser of the old and the new rules (gap, spacing, widths and charge limits) from a commit until the first frame under the new values | The frames around a commit can carry either configuration. A frame that meets only the rules it was not made under is caught by the model comparison alone (Top-level verification, section Random configurations) |
-| The random-configuration tests keep the microphone gains fixed | The decimator check scales the whole run by one gain |
+| The random-configuration tests check the set at which a new mixer gain takes effect only when the commit falls in sound | The commits fall at random times and the stimulus has silences, where a gain taken one set early or late gives the same samples. The decimator and mixer checks report how many changes they timed (Top-level verification, section Random configurations) |
 | The random-configuration tests read and clear the link status only 168 cycles after a slot | That point is clear of answers, time-outs, drops and record pulls, so a status access that meets one of them is not drawn |
 | Sleep in dr4-hop-change and dr7-width-commit follows 160 quiet samples instead of 1 s of silence | The design simulates at about 40,000 cycles per second, so 1 s of silence in every such test would make the suite too long |
 | The telemetry test fails as undecided when an answer lands within 64 cycles of its time-out or a request starts within 16 cycles of a slot | An answer is taken to complete 29 cycles before its sender returns (the last strobe edge plus the synchronizer), so closer events are left undecided (Top-level verification, section Limits) |
