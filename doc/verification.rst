@@ -297,6 +297,16 @@ comparison and test-specific check passed.
        second by a commit during the tones. Requires selected records with and without a crossing, a
        crossing on channel 2 after the commit and pulses placed at the crossing time
      - Zero-crossing timing
+   * - stim-backlog
+     - large
+     - Hop 32, all-channel with the base level at 0, phase width 255, interphase gap 63, minimum gap 255,
+       spacing 63 and a period of 0, so every channel is due once per spacing and falls far behind.
+       Tones at 520 and 540 Hz over speech-shaped noise, zero-crossing filters at those frequencies on
+       channels 0 and 1. The model counts the pulses skipped ahead of the first record of every frame,
+       and the test fails when no frame has 330 or more. It also fails when a record is handed to
+       wci_link in or after the cycle in which its presence bit is loaded (slot + 32 (31 + 40 i) for
+       record i), when a frame carries fewer records than the model, or on a checker violation
+     - Scheduler backlog at the frame start
    * - telemetry
      - large
      - Round-robin telemetry at hop 8, all-channel, with an open and a shorted electrode, one answer with

@@ -479,7 +479,7 @@ class Checker:
         self.violations_before_reset = getattr(self, "violations_before_reset", 0)
         if hasattr(self, "stim"):
             self.violations_before_reset += self.stim.violations
-        self.stim = units.Scheduler(b.channel_count, b.spacing_min)
+        self.stim = CountingScheduler(b.channel_count, b.spacing_min)
         self.stim.rebuild(self.config.limit_active, self.config.field("stim", "width"))
         self.zc = units.ZeroCrossing()
         self.image_error = False
@@ -506,6 +506,7 @@ class Checker:
         self.tree_history = getattr(self, "tree_history", [])
         self.sel_history = getattr(self, "sel_history", [])
         self.link_history = getattr(self, "link_history", [])
+        self.taken_frames = getattr(self, "taken_frames", [])
         self.map_history = getattr(self, "map_history", {})
 
     # events
@@ -963,6 +964,7 @@ class Checker:
         records = self.stim.slot(window, take, drop and slot_frame, frame_id, stim, period, n_ticks,
                                  self.config.limit_active, stim["ramp_frames"])
         if records is not None:
+            self.taken_frames.append((cycle, self.stim.skips, records[:-1]))
             due = {entry[0]: entry[3] for entry in self.stim.selection.values() if entry[2]}
             for record in records:
                 if record[1] and record[2] in due:
@@ -1581,6 +1583,93 @@ def check_zc(checker, results):
         results.expect("sel", stats.get("zc_channel2", 0) > 0, "no crossing on channel 2 after its filter was enabled")
 
 
+class CountingScheduler(units.Scheduler):
+    """The scheduler model, also counting the pulses skipped ahead of the first record of a frame."""
+
+    def slot(self, *args):
+        self.skips = 0
+        return super().slot(*args)
+
+    def _interleave(self, window, cfg, period, spacing, limits):
+        self.skips = skips_ahead(self, window, cfg, period, spacing)
+        return super()._interleave(window, cfg, period, spacing, limits)
+
+
+def skips_ahead(scheduler, window, cfg, period, spacing):
+    due = {c: scheduler.due[c] for c in scheduler.selection}
+    earliest = 0
+    if scheduler.prev is not None:
+        earliest = max(scheduler.prev[1] + cfg["min_gap"], scheduler.prev[0] + spacing, 0)
+    skips = 0
+    while due:
+        channel = min(due, key=lambda c: (due[c], c))
+        step = 16 * window if scheduler.selection[channel][2] else period
+        if 16 * max(due[channel] >> 4, earliest) < due[channel] + step:
+            break
+        due[channel] += step
+        skips += 1
+    return skips
+
+
+# A frame counts as backlogged when this many pulses are skipped before its first record. At the rate
+# wci_stim skips in stim-backlog (a frame with 400 skips handed over its first record at slot + 1,210),
+# this is about where the first presence bit at slot + 992 is reached.
+BACKLOG_SKIPS = 330
+
+
+def check_backlog(checker, results):
+    # handoff cycles of the forwarded records of every taken frame
+    frames = []
+    current = None
+    fault = 0
+    for cycle, tag, fields in checker.events:
+        if tag == "LINKREQ" and fields[0] == "1":
+            current = {"slot": cycle - 1, "fault": fault, "handed": []}
+            frames.append(current)
+        elif tag == "PULSE" and current is not None:
+            last, present, electrode = (int(x) for x in fields[:3])
+            if present and not (fault >> electrode) & 1:
+                current["handed"].append(cycle)
+            if last:
+                current = None
+        elif tag == "FAULT":
+            fault = int(fields[0], 16)
+        elif tag == "RST":
+            current = None
+    taken = {slot: (skips, records) for slot, skips, records in checker.taken_frames}
+
+    # The presence bit of record i is loaded at the end of cycle slot + 32 (31 + 40 i), and the link
+    # must already hold the record in that cycle.
+    late, lost, backlogged = [], [], []
+    for frame in frames:
+        slot = frame["slot"]
+        skips, records = taken.get(slot, (0, []))
+        expected = sum(1 for r in records if r[1] and not (frame["fault"] >> r[2]) & 1)
+        if expected and skips >= BACKLOG_SKIPS:
+            backlogged.append((slot, skips))
+        for index, cycle in enumerate(frame["handed"]):
+            if cycle >= slot + 32 * (31 + 40 * index):
+                late.append((slot, index, cycle - slot))
+                break
+        sent = checker.frames.get(slot + 1)
+        if sent is not None and len(sent["records"]) < expected:
+            lost.append((slot, expected - len(sent["records"])))
+
+    most = max((skips for skips, _ in taken.values()), default=0)
+    results.figure("scheduler backlog: %d taken frames, %d with at least %d skips ahead of the first record "
+                   "(largest %d), %d with a record handed over after its presence bit was due, %d frames lost "
+                   "%d records" % (len(frames), len(backlogged), BACKLOG_SKIPS, most, len(late), len(lost),
+                                   sum(n for _, n in lost)))
+    results.expect("stim", backlogged, "no frame started with a backlog of %d skips, the case was not reached" %
+                   BACKLOG_SKIPS)
+    results.expect("sel", checker.stats.get("zc_records", 0) > 0, "no selected record carried a crossing")
+    for slot, index, offset in late[:REPORT_LIMIT]:
+        results.fail("stim", "frame of the slot at %d: record %d handed over at slot + %d, its presence bit is "
+                     "loaded at slot + %d" % (slot, index, offset, 32 * (31 + 40 * index)))
+    for slot, missing in lost[:REPORT_LIMIT]:
+        results.fail("link", "frame of the slot at %d carries %d records fewer than the model" % (slot, missing))
+
+
 def check_irq(checker, results):
     """The test's interrupt source was raised while masked, enabled, cleared in IRQ_STATUS and in its unit."""
     name = checker.setup["irq_source"]
@@ -2182,11 +2271,14 @@ def main():
             check_dwell_flip(checker, results)
         if "irq" in checks:
             check_irq(checker, results)
+        if "backlog" in checks:
+            check_backlog(checker, results)
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
-                 "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq"}
+                 "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
+                 "backlog"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

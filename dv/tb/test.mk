@@ -40,6 +40,7 @@ TOP_LIST := \
 	activity:large:9000000 \
 	small-hop32:small:6000000 \
 	zc:large:6000000 \
+	stim-backlog:large:6000000 \
 	telemetry:large:5000000 \
 	irq-image-error:large:1500000 \
 	irq-fft-overflow:small:1500000 \

@@ -423,6 +423,24 @@ def t_zc(test):
     test.setup["checks"] += ["chain", "no_drop", "records", "zc"]
 
 
+def t_stim_backlog(test):
+    # widest pulses and gaps at the smallest spacing, so every channel lags far behind its due time
+    standard_setup(test, hop=32, all_channel=True, width=255, gap=63, min_gap=255, spacing=63)
+    zc_coefficients(test, (540.0, 520.0))
+    test.field("sel", "zc_enable", 0x3)
+    test.field("map", "base_level", 0)
+    test.field("stim", "period", 0)
+    for block in ("sel", "map", "stim"):
+        test.flush(block)
+    test.commit()
+    seconds = 0.072
+    voiced = speech_mix(test, seconds - 0.002, 0.15)
+    voiced += tone(seconds - 0.002, 540.0, 0.3) + tone(seconds - 0.002, 520.0, 0.25, 1.0)
+    test.audio(concat(silence(0.002), voiced))
+    test.wait_ms(seconds * 1000 + 2)
+    test.setup["checks"] += ["chain", "no_drop", "records", "no_violation", "backlog"]
+
+
 def telemetry_reads(test):
     for name in ("FAULT", "COMPLIANCE", "STATUS", "TELEMETRY", "IRQ_STATUS"):
         test.cmd("readlog %04x" % regs.ADDR[name])
@@ -756,6 +774,7 @@ TESTS = {
     "activity-full": (lambda t: t_activity(t, window_ms=500), 34),
     "small-hop32": (t_small_hop32, 31),
     "zc": (t_zc, 32),
+    "stim-backlog": (t_stim_backlog, 38),
     "telemetry": (t_telemetry, 33),
     "irq-image-error": (t_irq_image_error, 35),
     "irq-fft-overflow": (t_irq_overflow, 36),

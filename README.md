@@ -115,6 +115,7 @@ layouts that release 1.0 needs have not all been finished (see the known issues)
 | Issue | Reason |
 |---|---|
 | Four of the twelve units of the large build have a finished layout, and no unit of the small build | The detailed router needs several hours for a unit of 10,000 instances or more. wci_env, wci_stim, wci_feat, wci_tree and wci_ctl were stopped in detailed routing, wci_fe in its pin access, wci_map and wci_sel in global routing, all with positive setup and hold slack at their last stage (Washoe-CI implementation, section Layout) |
+| stim-backlog fails: stimulation frames lose records that pass the checker | At hop 32 with spacing 63, period 0, phase width 255, gap 63, minimum gap 255 and 22 channels selected, the scheduler of wci_stim skips 330 to 515 pulses of channels carried far behind before the first record of a frame. It skips a pulse in 3 cycles, so in 5 of 35 frames the first record reaches wci_link 8 to 563 cycles after its presence bit is due, the link closes the frame early, and 23 records are lost. The interface specification (section Forward link and telemetry (wci_link), Records) states that an underrun does not occur. The scheduler has to catch carried channels up outside the time before the first presence bit, or the specification has to bound their backlog |
 | rand-large-6 fails on the underrun assertion of wci_link | Its violation event commits a phase width of 1 at hop 30, so the checker suppresses every record. wci_stim hands over the 59 suppressed records and the terminator of such a frame at 15 to 18 cycles each, and the terminator arrives 16 cycles after the first presence bit is due. The frame then closes with the end bit, which is the frame it would have carried anyway, but the interface specification (section Forward link and telemetry (wci_link), Records) states that an underrun does not occur. A frame with more than about 58 suppressed records ahead of a record that passes the checker would lose that record. The scheduler computes one record per take, and a frame can hold up to 64 records |
 | Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
