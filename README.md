@@ -82,8 +82,9 @@ timed by `make synth` of the whole block.
 
 ## Status
 
-This is a pre-release. The RTL of both builds is complete and every feature above is in it, but the
-layouts that release 1.0 needs have not all been finished (see the known issues).
+This is a pre-release. Every feature above is in the RTL of both builds, but the layouts that release
+1.0 needs have not all been finished, and in some legal settings a stimulation frame loses records
+because wci_stim hands them to wci_link too late (see the known issues).
 
 ## Measured results
 
