@@ -486,6 +486,10 @@ to eleven at a time with two threads each, and each finished layout was checked 
 ``wci_env``, ``wci_stim``, ``wci_fft`` and ``wci_feat`` were continued from the global routing of copies
 made before the last edits of other units. ``make synth SYN_TOP=wci_<unit>`` on the current RTL gives a
 netlist byte for byte equal to the one in each of those four layouts, so they hold for the current RTL.
+The other units ran in a copy whose ``rtl/`` folder and flow files (``syn/config.mk``,
+``syn/constraint.sdc``, ``syn/pdn.tcl`` and the floorplan scripts) equal those of the current tree.
+``wci_ctl``, ``wci_fe`` and ``wci_sel`` were stopped once in detailed routing and later continued from
+their global routing in the same copy, four at a time.
 The netlist of ``wci_fft`` is also the same in both builds.
 
 Large build
@@ -524,6 +528,24 @@ Large build
      - +4.035 / +5.222
      - +0.392 / +0.192
      - pass
+   * - ``wci_ctl``
+     - 10,179
+     - 484,479
+     - +3.690 / +5.084
+     - +0.223 / +0.162
+     - pass
+   * - ``wci_fe``
+     - 11,938
+     - 483,296
+     - +1.716 / +5.543
+     - +0.472 / +0.194
+     - pass
+   * - ``wci_sel``
+     - 12,518
+     - 603,597
+     - +2.956 / +4.745
+     - +0.463 / +0.191
+     - pass
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners.
@@ -555,34 +577,21 @@ and none of these units has passed ``make pnr-report``.
      - +2.24 / +0.20
      - +1.54 / +0.20
      - detailed routing, 5,727 violations after three iterations
-   * - ``wci_fe``
-     - 11,938
-     - +1.67 / +0.20
-     - +0.79 / +0.21
-     - pin access of detailed routing
    * - ``wci_tree``
      - 11,147
      - +0.36 / +0.20
      - +0.03 / +0.21
-     - detailed routing, 5,976 violations after two iterations
-   * - ``wci_ctl``
-     - 10,160
-     - +3.57 / +0.20
-     - +3.03 / +0.20
-     - detailed routing, 417 violations after four iterations
+     - detailed routing. The router reached 0 violations and the antenna check found 5 nets, and the
+       run was stopped in the routing after diode insertion
    * - ``wci_map``
-     - 
+     - 20,341
      - +2.51 / +0.20
-     - 
-     - global routing
-   * - ``wci_sel``
-     - 
-     - +2.98 / +0.20
-     - 
-     - global routing
+     - +2.50 / +0.20
+     - pin access of detailed routing
 
 The total negative slack was 0 at every stage of every unit. The setup slack of ``wci_tree`` after
-global routing (+0.03 ns) is the smallest, and its routed timing is not known.
+global routing (+0.03 ns) is the smallest, and its routed timing is not known. Clock tree synthesis
+added 2,095 hold buffers to ``wci_map``.
 
 The detailed router starts from many violations for the size of the units, although global routing uses
 less than a fifth of the Metal2 to Metal5 tracks. After its first iteration it reports 1,069 violations
@@ -590,7 +599,9 @@ for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for the units of 15
 instances, nearly all Metal2 spacing and shorts next to cell pins. Each of the first iterations of such
 a unit takes 30 to 45 minutes with two threads on a loaded machine, and the flow then repairs antennas
 and routes again, with a new pin access analysis. ``wci_env`` had run for about four and a half hours,
-three iterations of detailed routing among them, when it was stopped.
+three iterations of detailed routing among them, when it was stopped. With four layouts at a time on
+eight cores, detailed routing of ``wci_ctl``, ``wci_fe`` and ``wci_sel`` took 85 to 112 minutes each from
+their global routing.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
@@ -755,10 +766,10 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* A finished layout of eight units of the large build (every unit but ``wci_fft``, ``wci_pdm``,
-  ``wci_link`` and ``wci_arb``) and of every unit of the small build (see Layout).
+* A finished layout of five units of the large build (``wci_env``, ``wci_stim``, ``wci_feat``,
+  ``wci_tree`` and ``wci_map``) and of every unit of the small build (see Layout).
 * A routed layout of ``wci_tree`` with its eight macros.
-* Routed hold timing of the eight unfinished units. Synthesis times setup only, with ideal clocks, so
+* Routed hold timing of the five unfinished units. Synthesis times setup only, with ideal clocks, so
   hold at the fast corner is known only from layouts.
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
   use the synthesized netlist with zero-delay cell models.
