@@ -547,6 +547,28 @@ Large build
      - +0.463 / +0.191
      - pass
 
+Small build
+~~~~~~~~~~~
+
+The small-build layouts ran in the same copy as the large-build units above, with
+``make pnr-unit SYN_TOP=wci_<unit> SYN_BUILD=small``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Die area (µm²)
+     - Setup slack slow / fast (ns)
+     - Hold slack slow / fast (ns)
+     - ``make pnr-report``
+   * - ``wci_arb``
+     - 1,896
+     - 90,003
+     - +4.060 / +5.227
+     - +0.388 / +0.195
+     - pass
+
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners.
 
@@ -767,7 +789,7 @@ Not run
 The following steps were not run, and a release still needs them:
 
 * A finished layout of five units of the large build (``wci_env``, ``wci_stim``, ``wci_feat``,
-  ``wci_tree`` and ``wci_map``) and of every unit of the small build (see Layout).
+  ``wci_tree`` and ``wci_map``) and of every unit of the small build but ``wci_arb`` (see Layout).
 * A routed layout of ``wci_tree`` with its eight macros.
 * Routed hold timing of the five unfinished units. Synthesis times setup only, with ideal clocks, so
   hold at the fast corner is known only from layouts.
