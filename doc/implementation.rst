@@ -568,6 +568,12 @@ The small-build layouts ran in the same copy as the large-build units above, wit
      - +4.060 / +5.227
      - +0.388 / +0.195
      - pass
+   * - ``wci_link``
+     - 3,459
+     - 190,336
+     - +3.646 / +5.068
+     - +0.378 / +0.150
+     - pass
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners.
@@ -789,7 +795,7 @@ Not run
 The following steps were not run, and a release still needs them:
 
 * A finished layout of five units of the large build (``wci_env``, ``wci_stim``, ``wci_feat``,
-  ``wci_tree`` and ``wci_map``) and of every unit of the small build but ``wci_arb`` (see Layout).
+  ``wci_tree`` and ``wci_map``) and of every unit of the small build but ``wci_arb`` and ``wci_link`` (see Layout).
 * A routed layout of ``wci_tree`` with its eight macros.
 * Routed hold timing of the five unfinished units. Synthesis times setup only, with ideal clocks, so
   hold at the fast corner is known only from layouts.

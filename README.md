@@ -101,7 +101,7 @@ because wci_stim hands them to wci_link too late (see the known issues).
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.49 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 145,858 cells, 25,020 flops, 2.61 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 149,824 cells, 32,454 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: wci_fft, wci_pdm, wci_link, wci_arb, wci_ctl, wci_fe and wci_sel pass, the other five units were stopped before the end of the flow. Small build: wci_arb passes, the other ten units have not been laid out | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: wci_fft, wci_pdm, wci_link, wci_arb, wci_ctl, wci_fe and wci_sel pass, the other five units were stopped before the end of the flow. Small build: wci_arb and wci_link pass, the other nine units have not been laid out | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass e2e-hop16 and e2e-small (traces equal over 4,745,352 and 4,737,808 cycles) and telemetry, which sets electrode faults (traces equal over 2,857,536 and 2,849,976 cycles, the 3 fault changes of the RTL run replayed) | `gl-test`, `gl-test GL_TEST=telemetry` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.3 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
@@ -115,7 +115,7 @@ because wci_stim hands them to wci_link too late (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| Seven of the twelve units of the large build have a finished layout, and one of the eleven of the small build | The detailed router needs one and a half to several hours for a unit of 10,000 instances or more. wci_env, wci_stim, wci_feat and wci_tree were stopped in detailed routing (wci_tree after it had reached 0 violations, in the routing after diode insertion), wci_map in the pin access of detailed routing, all with positive setup and hold slack at their last stage (Washoe-CI implementation, section Layout) |
+| Seven of the twelve units of the large build have a finished layout, and two of the eleven of the small build | The detailed router needs one and a half to several hours for a unit of 10,000 instances or more. wci_env, wci_stim, wci_feat and wci_tree were stopped in detailed routing (wci_tree after it had reached 0 violations, in the routing after diode insertion), wci_map in the pin access of detailed routing, all with positive setup and hold slack at their last stage (Washoe-CI implementation, section Layout) |
 | stim-backlog fails: stimulation frames lose records that pass the checker | At hop 32 with spacing 63, period 0, phase width 255, gap 63, minimum gap 255 and 22 channels selected, the scheduler of wci_stim skips 330 to 515 pulses of channels carried far behind before the first record of a frame. It skips a pulse in 3 cycles, so in 5 of 35 frames the first record reaches wci_link 8 to 563 cycles after its presence bit is due, the link closes the frame early, and 23 records are lost. The interface specification (section Forward link and telemetry (wci_link), Records) states that an underrun does not occur. The scheduler has to catch carried channels up outside the time before the first presence bit, or the specification has to bound their backlog |
 | rand-large-6 fails on the underrun assertion of wci_link | Its violation event commits a phase width of 1 at hop 30, so the checker suppresses every record. wci_stim hands over the 59 suppressed records and the terminator of such a frame at 15 to 18 cycles each, and the terminator arrives 16 cycles after the first presence bit is due. The frame then closes with the end bit, which is the frame it would have carried anyway, but the interface specification (section Forward link and telemetry (wci_link), Records) states that an underrun does not occur. A frame with more than about 58 suppressed records ahead of a record that passes the checker would lose that record. The scheduler computes one record per take, and a frame can hold up to 64 records |
 | Mutant m32 survives | It is equivalent (proved by `dv/mutants/m32.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
