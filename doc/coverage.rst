@@ -138,8 +138,8 @@ Results
 =======
 
 The figures below come from ``make coverage`` after a complete ``make test`` in a clean clone, in which
-all 55 tests passed (12 unit tests, 38 top-level tests and 5 gates-open comparisons). The merge read 75
-data files.
+55 of 57 tests passed (12 unit tests, 38 of 40 top-level tests and 5 gates-open comparisons). The two
+known failures, rand-large-6 and stim-backlog, are left out of the merge, which read 75 data files.
 
 .. list-table::
    :header-rows: 1
@@ -180,8 +180,8 @@ data files.
      - 94 / 94
      - 100.0%
    * - lib
-     - 77 / 81
-     - 95.1%
+     - 81 / 81
+     - 100.0%
      - 30 / 30
      - 100.0%
    * - link
@@ -220,8 +220,8 @@ data files.
      - 48 / 48
      - 100.0%
    * - All of ``rtl/``
-     - 3,099 / 3,121
-     - 99.3%
+     - 3,103 / 3,121
+     - 99.4%
      - 940 / 944
      - 99.6%
 
@@ -258,8 +258,6 @@ The lines that were not reached:
      - 44 to 45, 47
    * - ``rtl/fft/wci_fft_window_rom.sv``
      - 84
-   * - ``rtl/lib/wci_da_filter.sv``
-     - 133 to 136
    * - ``rtl/link/wci_link_telemetry.sv``
      - 192
    * - ``rtl/sel/wci_sel.sv``

@@ -90,7 +90,7 @@ because wci_stim hands them to wci_link too late (see the known issues).
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 55 of 55 passed in the last recorded full run (12 unit tests, 38 top-level tests, 5 gates-open comparisons) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 55 of 57 passed in the last recorded `.ci/run` on a clean clone (12 unit tests, 38 of 40 top-level tests, 5 gates-open comparisons). rand-large-6 and stim-backlog fail, see the known issues | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400 | `test-top-latency`, `test-top-latency-all-channel` |
@@ -104,7 +104,7 @@ because wci_stim hands them to wci_link too late (see the known issues).
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: wci_fft, wci_pdm, wci_link, wci_arb, wci_ctl, wci_fe and wci_sel pass, the other five units were stopped before the end of the flow. Small build: wci_arb and wci_link pass, the other nine units have not been laid out | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass e2e-hop16 and e2e-small (traces equal over 4,745,352 and 4,737,808 cycles) and telemetry, which sets electrode faults (traces equal over 2,857,536 and 2,849,976 cycles, the 3 fault changes of the RTL run replayed) | `gl-test`, `gl-test GL_TEST=telemetry` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
-| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.3 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
+| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.4 % of lines, 99.6 % of branches, 11 of 11 cover points, the two failing tests left out | `coverage` |
 | Mutants | 30 rows, 15 of them control, at most two waived | 27 killed, 2 waived as proven equivalent, 1 equivalent survivor (m32) listed as a known issue | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim`, `formal-wci_stim_checker` and the implant checks of the top-level tests | `formal`, `test` |
