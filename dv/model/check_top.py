@@ -503,6 +503,7 @@ class Checker:
         self.telemetry_requests = []
         self.telemetry = LinkTelemetry(b.electrode_count)
         self.take_records = None
+        self.take_cycles = None
         self.tree_history = getattr(self, "tree_history", [])
         self.sel_history = getattr(self, "sel_history", [])
         self.link_history = getattr(self, "link_history", [])
@@ -964,7 +965,8 @@ class Checker:
         records = self.stim.slot(window, take, drop and slot_frame, frame_id, stim, period, n_ticks,
                                  self.config.limit_active, stim["ramp_frames"])
         if records is not None:
-            self.taken_frames.append((cycle, self.stim.skips, records[:-1]))
+            self.take_cycles = []
+            self.taken_frames.append((cycle, self.stim.skips, records[:-1], self.fault, self.take_cycles))
             due = {entry[0]: entry[3] for entry in self.stim.selection.values() if entry[2]}
             for record in records:
                 if record[1] and record[2] in due:
@@ -1075,6 +1077,7 @@ class Checker:
         last, present, electrode, width, gap, code, offset = seen
         if present and not (self.fault >> electrode) & 1:
             self.take_records.append((electrode, width, gap, code, offset))
+            self.take_cycles.append(cycle)
         elif present:
             self.count("skipped_faulted")
         if last:
@@ -1199,22 +1202,27 @@ def check_accuracy(checker, results):
     results.expect("fft", checker.stats.get("fft_error_max", 0) <= 26.6, "bin error above the bound")
 
 
-def check_latency(checker, results):
-    marks = {fields[0]: cycle for cycle, tag, fields in checker.events if tag == "MARK"}
-    start = marks.get("measure")
+def measured_boundaries(checker, start):
+    """Frame boundaries from start on, each with its slot, the cycle in which the first record bit goes
+    out and the last sample handed over before the boundary."""
+    if start is None:
+        return
     samples = [cycle for cycle, tag, _ in checker.events if tag == "SAMPLE"]
+    for cycle, tag, fields in checker.events:
+        if tag != "TICK" or fields[0] != "boundary" or fields[1] != "1" or cycle < start:
+            continue
+        slot = cycle + 2400
+        yield cycle, fields, slot, slot + 1 + 32 * 31, max((s for s in samples if s < cycle), default=None)
+
+
+def check_latency(checker, results):
+    start = marks_of(checker).get("measure")
     latencies = []
     compute = []
-    equal_frames = 0
-    for cycle, tag, fields in checker.events:
-        if tag != "TICK" or fields[0] != "boundary" or fields[1] != "1" or start is None or cycle < start:
-            continue
-        last_sample = max((s for s in samples if s < cycle), default=None)
-        slot = cycle + 2400
+    for cycle, _, slot, first_record, last_sample in measured_boundaries(checker, start):
         frame = checker.frames.get(slot + 1)
         if frame is None or not frame["records"]:
             continue
-        first_record = slot + 1 + 32 * 31
         latencies.append((first_record - last_sample, first_record - cycle))
         ready = [c for c in checker.stats.get("ready", []) if cycle < c < slot + 4000]
         if ready:
@@ -1242,17 +1250,13 @@ def check_crossfade_latency(checker, results):
     start = marks_of(checker).get("measure")
     if not results.expect("latency", start is not None, "no measure mark"):
         return
-    samples = [cycle for cycle, tag, _ in checker.events if tag == "SAMPLE"]
     strategy = {cycle: fields for cycle, tag, fields in checker.events if tag == "STRATEGY"}
     ready = [(cycle, int(fields[0])) for cycle, tag, fields in checker.events if tag == "READY"]
     handoffs = [(cycle, tag) for cycle, tag, _ in checker.events if tag in ("SEL", "MAP")]
     equal = {h[0]: h[2] for h in checker.tree_history}
     channels = checker.build.channel_count
     rows = []
-    for cycle, tag, fields in checker.events:
-        if tag != "TICK" or fields[0] != "boundary" or fields[1] != "1" or cycle < start:
-            continue
-        slot = cycle + 2400
+    for cycle, fields, slot, first_record, last_sample in measured_boundaries(checker, start):
         if slot + 1 + 32 * (48 + 40 * channels) > checker.end_cycle:
             continue
         frame_id = int(fields[4])
@@ -1265,10 +1269,9 @@ def check_crossfade_latency(checker, results):
             continue
         results.expect("latency", len(frame["records"]) == channels, "frame at %d has %d records, the condition needs %d" % (
             slot + 1, len(frame["records"]), channels))
-        last_sample = max((s for s in samples if s < cycle), default=cycle)
         done = [c for c, ident in ready if cycle < c <= slot and ident == frame_id]
         path = [c for c, _ in handoffs if cycle < c <= slot]
-        rows.append({"boundary": cycle, "fading": seen[2] == "1", "latency": slot + 1 + 32 * 31 - last_sample,
+        rows.append({"boundary": cycle, "fading": seen[2] == "1", "latency": first_record - last_sample,
                      "ready": done[0] - cycle if done else None, "map": path[-1] - path[0] if path else None,
                      "equal": equal.get(cycle, False)})
         results.expect("latency", done, "frame of the boundary at %d not ready by its slot" % cycle)
@@ -1618,36 +1621,14 @@ BACKLOG_SKIPS = 330
 
 
 def check_backlog(checker, results):
-    # handoff cycles of the forwarded records of every taken frame
-    frames = []
-    current = None
-    fault = 0
-    for cycle, tag, fields in checker.events:
-        if tag == "LINKREQ" and fields[0] == "1":
-            current = {"slot": cycle - 1, "fault": fault, "handed": []}
-            frames.append(current)
-        elif tag == "PULSE" and current is not None:
-            last, present, electrode = (int(x) for x in fields[:3])
-            if present and not (fault >> electrode) & 1:
-                current["handed"].append(cycle)
-            if last:
-                current = None
-        elif tag == "FAULT":
-            fault = int(fields[0], 16)
-        elif tag == "RST":
-            current = None
-    taken = {slot: (skips, records) for slot, skips, records in checker.taken_frames}
-
     # The presence bit of record i is loaded at the end of cycle slot + 32 (31 + 40 i), and the link
     # must already hold the record in that cycle.
     late, lost, backlogged = [], [], []
-    for frame in frames:
-        slot = frame["slot"]
-        skips, records = taken.get(slot, (0, []))
-        expected = sum(1 for r in records if r[1] and not (frame["fault"] >> r[2]) & 1)
+    for slot, skips, records, fault, handed in checker.taken_frames:
+        expected = sum(1 for r in records if r[1] and not (fault >> r[2]) & 1)
         if expected and skips >= BACKLOG_SKIPS:
             backlogged.append((slot, skips))
-        for index, cycle in enumerate(frame["handed"]):
+        for index, cycle in enumerate(handed):
             if cycle >= slot + 32 * (31 + 40 * index):
                 late.append((slot, index, cycle - slot))
                 break
@@ -1655,10 +1636,10 @@ def check_backlog(checker, results):
         if sent is not None and len(sent["records"]) < expected:
             lost.append((slot, expected - len(sent["records"])))
 
-    most = max((skips for skips, _ in taken.values()), default=0)
+    most = max((frame[1] for frame in checker.taken_frames), default=0)
     results.figure("scheduler backlog: %d taken frames, %d with at least %d skips ahead of the first record "
                    "(largest %d), %d with a record handed over after its presence bit was due, %d frames lost "
-                   "%d records" % (len(frames), len(backlogged), BACKLOG_SKIPS, most, len(late), len(lost),
+                   "%d records" % (len(checker.taken_frames), len(backlogged), BACKLOG_SKIPS, most, len(late), len(lost),
                                    sum(n for _, n in lost)))
     results.expect("stim", backlogged, "no frame started with a backlog of %d skips, the case was not reached" %
                    BACKLOG_SKIPS)
