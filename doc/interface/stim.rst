@@ -4,10 +4,11 @@ Pulse scheduling (wci_stim)
 wci_stim turns the mapped channels of every analysis frame into the pulse
 records of one stimulation frame. Each channel has a timer that runs across
 frames. An interleaver places the due pulses one after another under the
-budget spacing and minimum gap, clamps each current code to the charge limit of
-its electrode, and hands the records to wci_link one at a time, on demand. An
-independent checker sits on that handoff, suppresses any record that breaks a
-rule, and ramps stimulation down to a lockout.
+budget spacing and minimum gap, and clamps each current code to the charge
+limit of its electrode. From the take on, the records are computed ahead of
+wci_link into a small record FIFO. An independent checker sits on the handoff
+after the FIFO, suppresses any record that breaks a rule, and ramps
+stimulation down to a lockout.
 
 Registers
 ---------
@@ -184,39 +185,60 @@ When the frame is taken and active, the scheduler repeats the following step.
 Only selected channels take part.
 
 1. If no channel is selected, the frame ends.
-2. Pick the channel c with the smallest d[c]. Of equal due times the lower
+2. The earliest possible start is S0 = max(prev_end + min_gap, prev_start + S,
+   0). The terms with prev_start and prev_end are left out when there is no
+   previous pulse.
+3. Catch-up: every selected channel c with 16 x S0 >= d[c] + T_c has missed
+   its pulse and skips it. Its due time advances by whole periods,
+   d[c] = d[c] + k x T_c, with the smallest k for which 16 x S0 < d[c] + T_c
+   holds afterwards. All channels advance together.
+4. Pick the channel c with the smallest d[c]. Of equal due times the lower
    channel number is picked.
-3. start = max(floor(d[c] / 16), prev_end + min_gap, prev_start + S, 0), the
-   division rounding toward minus infinity. The terms with prev_start and
-   prev_end are left out when there is no previous pulse.
-4. If 16 x start >= d[c] + T_c, the pulse is skipped: d[c] = d[c] + T_c and
-   the step starts again.
-5. Otherwise, if start >= P, the frame ends.
-6. Otherwise the pulse is emitted: a record with offset = start is handed to
-   the checker, then prev_start = start, prev_end = start + L and
+5. start = max(floor(d[c] / 16), S0), the division rounding toward minus
+   infinity.
+6. If start >= P, the frame ends.
+7. Otherwise the pulse is emitted: a record with offset = start goes to the
+   code clamp, then prev_start = start, prev_end = start + L and
    d[c] = d[c] + T_c.
 
+The catch-up of step 3 also runs in the step that ends the frame at step 6.
 When the frame ends, carried[c] is set for every selected channel with
 d[c] < 16P. Such a channel goes first in the next window when it is selected
 there again. Because every emitted start lies in [0, P) and starts are at
 least S apart, a frame has at most ceil(P / S) pulse records, and every offset
 is below 4,000.
 
+After the catch-up no selected channel has missed its pulse at S0, so the
+picked channel is never skipped. Within a frame this gives the same records as
+skipping one missed pulse of the earliest channel at a time. The timers at the
+end of a frame can differ, because every selected channel has been caught up
+to the last step's S0, so the carried flags and the next frame can differ too.
+
 The emitted record has the electrode e_c, width W, gap G, offset start and
 the code
 
 .. code-block:: text
 
-   code = min(code_c, K[e_c], ceiling)
+   code = min(code_c, K[e_c], ceiling_f)
 
-An electrode number at or above the electrode count has K = 0 and a charge
-limit of 0.
+where ceiling_f is the ceiling at the take (see Checker and lockout), held for
+the whole frame. An electrode number at or above the electrode count has K = 0
+and a charge limit of 0.
 
-The scheduler computes one record at a time. It starts the first record at
-the take and each following record when the previous one has been taken by
-wci_link (``pulse_o.valid`` and ``pulse_ready_i``). After the last pulse
-record the frame is closed by one terminator record with present = 0,
-last = 1 and every other field 0.
+After the last pulse record the frame is closed by one terminator record with
+present = 0, last = 1 and every other field 0.
+
+Record path
+-----------
+
+From the take on, the pick, the electrode and code lookup and the clamp run as
+a pipeline that writes the records of the frame, and then its terminator, into
+a record FIFO. The FIFO is drained by wci_link through ``pulse_o`` and
+``pulse_ready_i``, and the checker sits between the FIFO and ``pulse_o``. A
+full FIFO stalls the pipeline, and no record is lost or repeated. Because the
+codes use the ceiling at the take and the code limits do not change within a
+frame, the records do not depend on how far the pipeline runs ahead of
+wci_link. The worst-case timing of this path is given in Record timing.
 
 Empty frames
 ------------
@@ -237,8 +259,8 @@ Checker and lockout
 
 The checker keeps its own copy of the previous emitted pulse (start and end),
 reduced by P at every slot exactly like the scheduler's, and its own
-multiplier. Each record with present = 1 from the scheduler is checked, after
-the code clamp, against:
+multiplier. It checks every record with present = 1 as it leaves the record
+FIFO, so it sees exactly the records that are handed to wci_link, against:
 
 .. list-table::
    :header-rows: 1
@@ -279,7 +301,10 @@ updated at the slot before the frame is found empty or not, so the slot that
 reaches j = R already carries an empty frame, as does every slot in the locked
 state. A violation in ramp keeps the ramp going.
 ``command_i.clear_lockout`` returns to normal with a ceiling of 255 at once,
-and it wins over a violation in the same cycle.
+and it wins over a violation in the same cycle. The clamp reads the ceiling
+only at the take, so a clear_lockout or a violation during a frame changes
+the state and ``status_o.lockout`` at once but the codes of the next frame
+only.
 ``status_o.lockout`` is high in ramp and locked.
 ``status_o.stimulating`` is high when enable is 1, ``status_o.lockout`` is
 low and the hold-off has ended, which is the case from the first slot at which
