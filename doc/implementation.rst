@@ -621,15 +621,176 @@ The total negative slack was 0 at every stage of every unit. The setup slack of 
 global routing (+0.03 ns) is the smallest, and its routed timing is not known. Clock tree synthesis
 added 2,095 hold buffers to ``wci_map``.
 
-The detailed router starts from many violations for the size of the units, although global routing uses
-less than a fifth of the Metal2 to Metal5 tracks. After its first iteration it reports 1,069 violations
-for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for the units of 15,000 to 25,000
-instances, nearly all Metal2 spacing and shorts next to cell pins. Each of the first iterations of such
-a unit takes 30 to 45 minutes with two threads on a loaded machine, and the flow then repairs antennas
-and routes again, with a new pin access analysis. ``wci_env`` had run for about four and a half hours,
-three iterations of detailed routing among them, when it was stopped. With four layouts at a time on
-eight cores, detailed routing of ``wci_ctl``, ``wci_fe`` and ``wci_sel`` took 85 to 112 minutes each from
-their global routing.
+Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
+units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
+iteration it reported 1,069 violations for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for
+the units of 15,000 to 25,000 instances, nearly all Metal2 spacing and shorts next to cell pins. With four
+layouts at a time on eight cores, detailed routing of ``wci_ctl``, ``wci_fe`` and ``wci_sel`` took 85 to
+112 minutes each from their global routing. The layouts in the tables above were made with the
+platform's tracks, before the change below.
+
+Routing tracks
+~~~~~~~~~~~~~~
+
+The standard cells are placed on ``CoreSite``, 0.48 µm wide and 3.78 µm high, and the technology LEF gives
+the vertical routing layers (Metal2, Metal4) a pitch of 0.48 µm and the horizontal layers (Metal1, Metal3,
+Metal5) a pitch of 0.42 µm, both from the origin. The floorplan snaps the core to this grid (the core of
+``wci_arb`` starts at 17.76 µm by 18.90 µm), so the cell pins line up with the tracks. The track script of
+the platform, which the flow sources when ``MAKE_TRACKS`` is not set, does not follow these pitches. It
+puts the Metal2 and Metal4 tracks on 0.42 µm, the Metal1 and Metal3 tracks on 0.48 µm and the Metal5 tracks
+on 0.48 µm by 3.48 µm. Most cell pins then lie between two Metal2 tracks, at an offset that changes from one
+placement to the next. Pin access has to use vias off the track grid, whose Metal2 pads come closer than
+the 0.21 µm spacing to wires on the neighbouring tracks, and the detailed router starts from Metal2 spacing
+and short violations beside the pins and removes them by rip-up and reroute over many iterations.
+
+``syn/make_tracks.tcl`` creates the tracks of every layer on the pitches and offsets of the technology LEF
+(0.48 µm across and 0.42 µm along for Metal1 to Metal5, TopMetal1 at an offset of 1.64 µm instead of the
+platform's 1.46 µm), and ``syn/config.mk`` names it in ``MAKE_TRACKS``, so every unit uses it. The change
+leaves the router's rules and checks, the DRC reporting and the constraints as they were.
+
+Comparison on wci_arb
+~~~~~~~~~~~~~~~~~~~~~
+
+The large-build ``wci_arb`` was laid out with ``make pnr-unit SYN_TOP=wci_arb`` and four threads, once with
+the platform's tracks and once with ``syn/make_tracks.tcl``. Runs limited to the first two router
+iterations add ``DETAILED_ROUTE_END_ITERATION=1``. The full runs were continued from the same global
+routing without that limit and checked with ``make pnr-report SYN_TOP=wci_arb``. The router numbers its
+first iteration 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tracks
+     - Unique instances in pin access
+     - Pin access CPU time
+     - Violations after iteration 0 / 1
+     - Iterations run (clean after)
+     - Detailed routing, elapsed (CPU)
+   * - platform
+     - 928 of 1,937
+     - 406 s
+     - 1,069 / 569
+     - 23 (iteration 27)
+     - 490 s (1,441 s)
+   * - LEF pitches
+     - 70 of 1,933
+     - 47 s
+     - 712 / 195
+     - 5 (iteration 4)
+     - 229 s (422 s)
+
+With the platform's tracks the count reached 6 after iteration 6 and stayed there until iteration 27. The
+router skipped five of the iterations in between.
+Both runs pass ``make pnr-report`` with every net routed and no router violation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tracks
+     - Instances
+     - Setup slack slow / fast (ns)
+     - Hold slack slow / fast (ns)
+   * - platform
+     - 1,937
+     - +4.035 / +5.222
+     - +0.392 / +0.192
+   * - LEF pitches
+     - 1,933
+     - +4.508 / +5.388
+     - +0.358 / +0.190
+
+The violations after iteration 0 are nearly all on Metal2 in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tracks
+     - Metal2 spacing
+     - Metal2 short
+     - Metal2 recheck
+     - Metal1
+     - Metal3
+     - Via1, Via2, Metal4
+   * - platform
+     - 630
+     - 238
+     - 127
+     - 25
+     - 45
+     - 4
+   * - LEF pitches
+     - 209
+     - 239
+     - 172
+     - 3
+     - 82
+     - 7
+
+The global route of the platform-track run uses 14.8 % of the Metal2 and 14.3 % of the Metal3 resources
+with no overflow, so the violations do not come from congestion.
+
+The same comparison on the platform's example design ``gcd`` (399 instances, ``make -f
+$FLOW_HOME/Makefile DESIGN_CONFIG=$FLOW_HOME/designs/ihp-sg13g2/gcd/config.mk route``, with
+``MAKE_TRACKS`` pointing at ``syn/make_tracks.tcl`` for the second run) shows the same effect on a netlist
+that the project did not write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tracks
+     - Unique instances in pin access
+     - Violations by iteration
+     - Detailed routing, elapsed
+   * - platform
+     - 297 of 399
+     - 119, 54, 63, 0
+     - 91 s
+   * - LEF pitches
+     - 41 of 399
+     - 64, 26, 27, 0
+     - 49 s
+
+Other causes ruled out
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the following was tried on the large-build ``wci_arb`` with the platform's tracks and compared
+after the first two router iterations (``DETAILED_ROUTE_END_ITERATION=1``), against 1,069 and 569
+violations without the change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Candidate
+     - Try
+     - Result
+   * - Placement padding
+     - ``CELL_PAD_IN_SITES_DETAIL_PLACEMENT=1``
+     - 989 / 431 violations, 920 unique instances
+   * - Routing layer adjustment
+     - 0.30 instead of the platform's 0.05 for Metal2 to Metal5
+     - 1,030 / 480 violations
+   * - Power grid
+     - the platform's ``pdn.tcl`` instead of ``syn/pdn.tcl``
+     - the same 2,531 power and ground shapes and the same 1,880 pins on each of ``VDD`` and ``VSS``
+   * - Tap cells
+     - the database after the tap cell step
+     - the same checksum as after the floorplan step, because the library has no tap cells and no row
+       is cut
+   * - Fill cells
+     - the order of the flow steps
+     - placed after detailed routing, so the router never sees them
+   * - Cell mix
+     - the masters beside the 195 violations left after iteration 1 with the LEF tracks
+     - ordinary gates, led by ``sg13g2_nor3_1`` (29 of 83 instances) and ``sg13g2_a21oi_1`` (25 of 110),
+       no master above 0.41 violations per instance, and ``gcd`` with its own netlist shows the same
+       pattern
+
+``syn/pdn.tcl`` differs from the platform's script only in the global connections of the SRAM supply
+pins and the macro grid, neither of which applies to a unit without macros. The floorplan scripts set and
+remove timing exceptions and change no geometry.
+
+Units with SRAM macros and the units of 10,000 or more instances were not part of this comparison. Their
+first layouts with ``syn/make_tracks.tcl`` are the check that the change holds for them.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global

@@ -50,6 +50,11 @@ export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 20 20
 export PDN_TCL = $(WCI_ROOT)/syn/pdn.tcl
 
+# routing tracks on the pitches of the technology LEF. The platform's track script puts the vertical
+# Metal2 tracks on 0.42 um, off the 0.48 um site grid of the cell pins, and the horizontal Metal1 and
+# Metal3 tracks on 0.48 um, off the 0.42 um grid of the rows.
+export MAKE_TRACKS = $(WCI_ROOT)/syn/make_tracks.tcl
+
 # reset nets are buffered only at placement
 export PRE_FLOORPLAN_TCL = $(WCI_ROOT)/syn/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(WCI_ROOT)/syn/floorplan_post.tcl
