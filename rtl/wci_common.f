@@ -39,6 +39,7 @@ rtl/sel/wci_sel.sv
 rtl/map/wci_map_table.sv
 rtl/map/wci_map.sv
 rtl/stim/wci_stim_divider.sv
+rtl/stim/wci_stim_fifo.sv
 rtl/stim/wci_stim_sched.sv
 rtl/stim/wci_stim_checker.sv
 rtl/stim/wci_stim.sv

@@ -133,8 +133,9 @@ presence bit would be loaded, the buffer holds a record, which is sent, or
 the records have ended and the end bit is sent. If neither holds (an
 underrun), the end bit is sent and the frame closes there. The remaining
 records of the frame are then taken and discarded until last = 1. wci_stim
-produces every record far sooner than it is needed, so an underrun does not
-occur in operation.
+hands over every record well before it is needed (Pulse scheduling
+(wci_stim), section Record timing), so an underrun does not occur in
+operation.
 
 Back-telemetry frame
 --------------------

@@ -103,8 +103,8 @@ table and the committed phase width:
 
 A sequential divider computes one electrode in 17 cycles, so the rebuild ends
 about 17 x E cycles after the commit (374 cycles in the large build), long
-before the next slot. No record is produced before it ends. The limits are
-also built once after reset.
+before the next slot. No pulse record is produced before it ends. The limits
+are also built once after reset.
 
 Frame input
 -----------
@@ -221,8 +221,8 @@ the code
 
    code = min(code_c, K[e_c], ceiling_f)
 
-where ceiling_f is the ceiling at the take (see Checker and lockout), held for
-the whole frame. An electrode number at or above the electrode count has K = 0
+where ceiling_f is the ceiling of the frame, read once when the interleaver
+starts (see Checker and lockout) and held for the whole frame. An electrode number at or above the electrode count has K = 0
 and a charge limit of 0.
 
 After the last pulse record the frame is closed by one terminator record with
@@ -236,9 +236,111 @@ a pipeline that writes the records of the frame, and then its terminator, into
 a record FIFO. The FIFO is drained by wci_link through ``pulse_o`` and
 ``pulse_ready_i``, and the checker sits between the FIFO and ``pulse_o``. A
 full FIFO stalls the pipeline, and no record is lost or repeated. Because the
-codes use the ceiling at the take and the code limits do not change within a
+codes use the ceiling of the frame and the code limits do not change within a
 frame, the records do not depend on how far the pipeline runs ahead of
 wci_link. The worst-case timing of this path is given in Record timing.
+
+Record timing
+-------------
+
+Cycles are counted from the take, the cycle in which ``link_req_i.take`` is
+high (cycle 0). The record path has these stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+   * - Window update
+     - cycle 0
+   * - Start (earliest start of the first step, ceiling sampled)
+     - 1, and up to 16 more while the ceiling of a ramp is computed
+   * - Interleaver step: catch-up and first tree levels, last tree levels,
+       placement with the channel lookup
+     - 3, plus 1 for every catch-up cycle
+   * - Code limit lookup and clamp, write to the record FIFO (2 entries)
+     - 1
+   * - Checker: multiplier operands, product, verdict into the output
+       queue (3 entries), one record per cycle
+     - 3
+   * - Output queue head on ``pulse_o``
+     - from the next cycle
+
+A catch-up cycle moves every selected channel that is behind S0 by one
+period, so the catch-up of a step takes as many cycles as the channel that is
+furthest behind needs periods. While wci_link takes every record on offer,
+record i of a frame (the terminator is record n, after n pulses) is handed
+over in cycle 9 + w + 3i + k_0 + ... + k_i, where k_j is the number of
+catch-up cycles of step j, and w is 16 when the slot started a ceiling
+computation (a ramp step) and 0 otherwise. The terminator of an empty frame
+is handed over in cycle 6. The FIFO and the output queue hold back the
+interleaver only while wci_link holds a record it keeps.
+
+The catch-up of the first step is bounded by the backlog the window rules
+leave. A channel that is not carried has d[c] >= 0 after the window update,
+so it is at most 16 x S0 behind. S0 is below P <= 4,000 ticks in a step that
+places a pulse, and at most 3,999 + 573 + 255 - 500 = 4,327 ticks in a step
+that ends the frame at once after a hop change from 32 to 4. A carried
+channel was caught up at the last step of its frame to d[c] > 16 x S0_end -
+T_prev, and channels are carried only when S0_end >= P_prev. After the window
+update it is therefore less than T_prev + 16 x max(P - P_prev, 255) behind
+the first S0, where the 255 covers a larger min_gap or spacing committed in
+between. The largest backlog is at most 65,534 + 16 x 3,500 = 121,534
+sixteenths (7,596 ticks), after a frame at hop 4 with a period of 65,535 and
+a commit to hop 32. Because T >= 16 x SPACING_MIN_TICKS, it costs at most 120
+catch-up cycles in the large build and 60 in the small build. A channel that
+is not carried needs at most 68 and 34.
+
+In a later step every channel is less than 16 x A + T_c behind, where A is
+the advance of S0 in ticks since the previous step, because the previous
+catch-up left it less than one period behind and the picked channel moved on
+by one period. With T_c >= 16 x S this needs at most ceil(A / S) catch-up
+cycles. Over a frame S0 advances by at most P - 1 + D in steps of at least D
+= max(L + min_gap, S), and the frame has n <= floor((P - 1) / D) + 1 pulses,
+so the steps after the first cost at most 3n + (P - 1 + D + n(S - 1)) / S
+cycles. This is largest with D = S, at 319 cycles with n = 64 in the large
+build and 160 cycles with n = 32 in the small build.
+
+The first presence bit is loaded at the edge that ends the link_bit cycle of
+bit 31 of the frame, 991 cycles after the take, so the first record that
+wci_link keeps, or the terminator, must be taken by cycle 990. Until then
+wci_link takes every record on offer, so the first record comes by cycle 9 +
+16 + 120 = 145 and the terminator by cycle 145 + 319 = 464 in the large
+build.
+
+wci_link takes nothing while its buffer holds a kept record, so the interval
+to the next kept record is counted from the cycle in which the presence bit
+of the held record is loaded. The next presence bit follows 1,280 cycles
+later, so the next kept record, or the terminator, must be taken within 1,279
+cycles. The interleaver has meanwhile filled the output queue and the FIFO
+and waits at the placement of a step. From the load the queued records drain
+at one per cycle, the waiting record is handed over at most 7 cycles later,
+and every later step costs its 3 + k_j cycles, at most 319 in all. The
+bounds hold with the largest backlog, the ceiling of a ramp, and the longest
+frame with every pulse suppressed or skipped by wci_link except the kept
+one:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interval
+     - Large
+     - Small
+     - Limit
+   * - Take to the first record
+     - 145
+     - 85
+     - 990
+   * - Take to the terminator, and to every record up to the first that
+       wci_link keeps
+     - 464
+     - 245
+     - 990
+   * - Presence bit of a kept record to the next record that wci_link keeps,
+       or to the terminator
+     - 326
+     - 167
+     - 1,279
 
 Empty frames
 ------------
@@ -302,9 +404,11 @@ reaches j = R already carries an empty frame, as does every slot in the locked
 state. A violation in ramp keeps the ramp going.
 ``command_i.clear_lockout`` returns to normal with a ceiling of 255 at once,
 and it wins over a violation in the same cycle. The clamp reads the ceiling
-only at the take, so a clear_lockout or a violation during a frame changes
-the state and ``status_o.lockout`` at once but the codes of the next frame
-only.
+once per frame, when the interleaver starts: in the cycle after the take, or
+at a slot that steps a ramp, when the new ceiling has been computed, at most
+17 cycles after the take. A clear_lockout before that cycle applies to the
+frame. A clear_lockout or a violation after it changes the state and
+``status_o.lockout`` at once but the codes of the next frame only.
 ``status_o.lockout`` is high in ramp and locked.
 ``status_o.stimulating`` is high when enable is 1, ``status_o.lockout`` is
 low and the hold-off has ended, which is the case from the first slot at which

@@ -26,6 +26,7 @@ module wci_stim_formal
 
   localparam int unsigned ElectrodeIndexW = $clog2(ELECTRODE_COUNT);
   localparam int unsigned ChargeW = CODE_W + PHASE_W;
+  localparam int unsigned Depth = STIM_OUTPUT_DEPTH;
 
   wci_tick_t tick;
   wci_stim_cfg_t cfg_q;
@@ -138,19 +139,18 @@ module wci_stim_formal
   time_t window_ticks_q;
   time_t shifted_start;
   time_t shifted_end;
-  time_t start;
-  time_t finish;
-  logic [ChargeW-1:0] charge;
-  logic [STIM_LIMIT_W-1:0] limit;
+
+  function automatic time_t end_of(wci_pulse_rec_t record);
+    return time_t'(record.offset) + time_t'(2 * int'(record.width) + int'(record.gap));
+  endfunction
+
+  function automatic logic [STIM_LIMIT_W-1:0] limit_of(logic [ELECTRODE_W-1:0] e);
+    return e < ELECTRODE_W'(ELECTRODE_COUNT) ? u_dut.limit_active_q[e[ElectrodeIndexW-1:0]] : '0;
+  endfunction
 
   assign spacing = cfg.spacing < 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg.spacing;
   assign shifted_start = prev_start_q - time_t'(125 * int'(hop_i));
   assign shifted_end = prev_end_q - time_t'(125 * int'(hop_i));
-  assign start = time_t'(pulse.offset);
-  assign finish = start + time_t'(2 * int'(pulse.width) + int'(pulse.gap));
-  assign charge = ChargeW'(pulse.code) * ChargeW'(pulse.width);
-  assign limit = pulse.electrode < ELECTRODE_W'(ELECTRODE_COUNT)
-               ? u_dut.limit_active_q[pulse.electrode[ElectrodeIndexW-1:0]] : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -166,20 +166,48 @@ module wci_stim_formal
       if (shifted_end + RuleMax < 0) prev_valid_q <= 1'b0;
     end else if (handover && pulse.present) begin
       prev_valid_q <= 1'b1;
-      prev_start_q <= start;
-      prev_end_q   <= finish;
+      prev_start_q <= time_t'(pulse.offset);
+      prev_end_q   <= end_of(pulse);
     end
   end
 
-  // every present record on offer, so also every one handed over
+  // the previous pulse of every queued record, from the shadow through the output queue
+  wci_pulse_rec_t [Depth-1:0] queued;
+  logic [Depth-1:0] queued_used;
+  logic [Depth-1:0] queued_pulse;
+  logic [Depth:0] chain_valid;
+  time_t [Depth:0] chain_start;
+  time_t [Depth:0] chain_end;
+
+  always_comb begin
+    chain_valid[0] = prev_valid_q;
+    chain_start[0] = prev_start_q;
+    chain_end[0]   = prev_end_q;
+    for (int i = 0; i < Depth; i++) begin
+      queued[i] = u_dut.u_checker.u_output.entry_q[i];
+      queued_used[i] = u_dut.u_checker.u_output.used_q[i];
+      queued_pulse[i] = queued_used[i] && queued[i].present;
+      chain_valid[i+1] = chain_valid[i] || queued_pulse[i];
+      chain_start[i+1] = queued_pulse[i] ? time_t'(queued[i].offset) : chain_start[i];
+      chain_end[i+1] = queued_pulse[i] ? end_of(queued[i]) : chain_end[i];
+    end
+  end
+
+  // entry 0 is the record on offer, so the rules hold for every record handed over
   always_ff @(posedge clk_i) begin
-    if (rst_ni && !init_q && pulse.valid && pulse.present) begin
-      assert (start < window_ticks_q);
-      assert (pulse.width >= PHASE_W'(STIM_WIDTH_MIN) && pulse.gap >= GAP_W'(STIM_GAP_MIN));
-      assert (charge <= ChargeW'(limit));
-      if (prev_valid_q) begin
-        assert (start >= prev_end_q + time_t'(cfg.min_gap));
-        assert (start >= prev_start_q + time_t'(spacing));
+    if (rst_ni && !init_q) begin
+      for (int i = 0; i < Depth; i++) begin
+        if (queued_pulse[i]) begin
+          assert (time_t'(queued[i].offset) < window_ticks_q);
+          assert (queued[i].width >= PHASE_W'(STIM_WIDTH_MIN)
+                  && queued[i].gap >= GAP_W'(STIM_GAP_MIN));
+          assert (ChargeW'(queued[i].code) * ChargeW'(queued[i].width)
+                  <= ChargeW'(limit_of(queued[i].electrode)));
+          if (chain_valid[i]) begin
+            assert (time_t'(queued[i].offset) >= chain_end[i] + time_t'(cfg.min_gap));
+            assert (time_t'(queued[i].offset) >= chain_start[i] + time_t'(spacing));
+          end
+        end
       end
     end
   end
@@ -192,21 +220,40 @@ module wci_stim_formal
   localparam int unsigned CheckTimeW = STIM_TIME_W;
 
   logic slotted_q;
-  logic holding;
-  logic lookup;
-  logic [1:0] pending;
+  logic [1:0] flight;
+  wci_pulse_rec_t [1:0] staged;
+  wci_pulse_rec_t [STIM_RECORD_DEPTH-1:0] stored;
+  logic [STIM_RECORD_DEPTH-1:0] stored_used;
+  logic clamping;
+  logic scheduling;
   time_t checker_start;
   time_t checker_end;
   time_t checker_window;
 
-  assign holding = u_dut.out_q == STIM_OUT_HOLD;
-  assign lookup = u_dut.lookup_valid_q;
-  assign pending = u_dut.u_checker.pending_q;
+  assign flight = u_dut.u_checker.flight_q;
+  assign staged = u_dut.u_checker.stage_record_q;
+  assign stored = u_dut.u_records.entry_q;
+  assign stored_used = u_dut.u_records.used_q;
+  assign clamping = u_dut.clamp_valid_q;
+  assign scheduling = u_dut.u_sched.state_q != STIM_SCHED_IDLE;
   assign checker_window = time_t'(u_dut.u_checker.window_ticks_q);
   assign checker_start = u_dut.window_q ? time_t'(u_dut.u_checker.prev_start_q) - checker_window
                        : time_t'(u_dut.u_checker.prev_start_q);
   assign checker_end = u_dut.window_q ? time_t'(u_dut.u_checker.prev_end_q) - checker_window
                      : time_t'(u_dut.u_checker.prev_end_q);
+
+  // a terminator has nothing behind it, from the output queue back to the scheduler
+  logic [Depth-1:0] queued_last;
+  logic [1:0] staged_last;
+  logic [STIM_RECORD_DEPTH-1:0] stored_last;
+  logic clamp_last;
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) queued_last[i] = queued_used[i] && queued[i].last;
+    for (int i = 0; i < 2; i++) staged_last[i] = flight[i] && staged[i].last;
+    for (int i = 0; i < STIM_RECORD_DEPTH; i++) stored_last[i] = stored_used[i] && stored[i].last;
+    clamp_last = clamping && u_dut.clamp_last_q;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) slotted_q <= 1'b0;
@@ -215,17 +262,30 @@ module wci_stim_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
-      // output sequencing
-      assert (pulse.valid == holding);
-      assert (open_q == (u_dut.out_q != STIM_OUT_IDLE));
-      if (u_dut.window_q) assert (u_dut.out_q == STIM_OUT_IDLE);
-      if (u_dut.u_sched.state_q != STIM_SCHED_IDLE || u_dut.u_sched.done_q) begin
-        assert (u_dut.out_q == STIM_OUT_SCHED);
+      // record path sequencing
+      assert (open_q == u_dut.frame_open_q);
+      if (!open_q) begin
+        assert (!scheduling && !clamping && stored_used == '0 && flight == '0);
+        assert (queued_used == '0);
       end
-      assert (pending == u_dut.u_checker.u_mul.valid_q);
-      assert ((u_dut.out_q == STIM_OUT_CHECK) == (lookup || pending != '0));
-      assert (!(lookup && pending != '0) && pending != 2'b11);
-      if (u_dut.out_q == STIM_OUT_CHECK || holding) assert (open_q);
+      if (u_dut.window_q) assert (!scheduling);
+      assert (u_dut.u_checker.u_mul.valid_q == flight);
+      assert (((queued_used >> 1) & ~queued_used) == '0);
+      assert (((stored_used >> 1) & ~stored_used) == '0);
+      for (int i = 0; i < Depth; i++) begin
+        if (queued_last[i]) begin
+          assert ((queued_used >> (i + 1)) == '0 && flight == '0 && stored_used == '0);
+          assert (!clamping && !scheduling);
+        end
+      end
+      if (staged_last[1]) assert (!flight[0]);
+      if (staged_last != '0) assert (stored_used == '0 && !clamping && !scheduling);
+      for (int i = 0; i < STIM_RECORD_DEPTH; i++) begin
+        if (stored_last[i]) begin
+          assert ((stored_used >> (i + 1)) == '0 && !clamping && !scheduling);
+        end
+      end
+      if (clamp_last) assert (!scheduling);
 
       // window length
       if (slotted_q) begin
@@ -234,15 +294,11 @@ module wci_stim_formal
       end
       if (open_q) assert (slotted_q);
 
-      // previous pulse, in the checker and at the output
-      if (holding && pulse.present) begin
+      // previous pulse, in the checker and in the shadow
+      if (chain_valid[Depth]) begin
         assert (u_dut.u_checker.prev_valid_q);
-        assert (CheckTimeW'(checker_start) == CheckTimeW'(start));
-        assert (CheckTimeW'(checker_end) == CheckTimeW'(finish));
-      end else if (prev_valid_q) begin
-        assert (u_dut.u_checker.prev_valid_q);
-        assert (CheckTimeW'(checker_start) == CheckTimeW'(prev_start_q));
-        assert (CheckTimeW'(checker_end) == CheckTimeW'(prev_end_q));
+        assert (CheckTimeW'(checker_start) == CheckTimeW'(chain_start[Depth]));
+        assert (CheckTimeW'(checker_end) == CheckTimeW'(chain_end[Depth]));
       end
       if (prev_valid_q) begin
         assert (prev_end_q >= -RuleMax && prev_end_q <= EndMax);

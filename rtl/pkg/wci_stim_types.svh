@@ -35,19 +35,17 @@ localparam int unsigned STIM_LIMIT_W = 16;
 localparam int unsigned STIM_WIDTH_MIN = 2;
 localparam int unsigned STIM_GAP_MIN = 1;
 
-typedef enum logic [1:0] {
-  STIM_SCHED_IDLE = 2'd0,
-  STIM_SCHED_PICK = 2'd1,
-  STIM_SCHED_EVAL = 2'd2
-} wci_stim_sched_e;
+// record path queues
+localparam int unsigned STIM_RECORD_DEPTH = 2;
+localparam int unsigned STIM_OUTPUT_DEPTH = 3;
 
 typedef enum logic [2:0] {
-  STIM_OUT_IDLE  = 3'd0,
-  STIM_OUT_START = 3'd1,
-  STIM_OUT_SCHED = 3'd2,
-  STIM_OUT_CHECK = 3'd3,
-  STIM_OUT_HOLD  = 3'd4
-} wci_stim_out_e;
+  STIM_SCHED_IDLE  = 3'd0,
+  STIM_SCHED_START = 3'd1,
+  STIM_SCHED_CATCH = 3'd2,
+  STIM_SCHED_PICK  = 3'd3,
+  STIM_SCHED_PLACE = 3'd4
+} wci_stim_sched_e;
 
 typedef enum logic [1:0] {
   STIM_GUARD_NORMAL = 2'd0,

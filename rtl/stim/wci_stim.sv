@@ -188,10 +188,11 @@ module wci_stim
   logic [FRAME_ID_W-1:0] collect_id;
   logic dropped_now;
 
-  wci_stim_out_e out_q;
+  // from the take until the terminator is handed over
+  logic frame_open_q;
   logic window_q;
 
-  assign map_ready_o = rst_ni && out_q == STIM_OUT_IDLE && !window_q;
+  assign map_ready_o = rst_ni && !frame_open_q && !window_q;
   assign map_accept = map_i.valid && map_ready_o;
   assign map_channel = map_i.channel[ChannelIndexW-1:0];
   assign map_selects = map_i.present && map_i.channel < CHANNEL_W'(CHANNEL_COUNT);
@@ -255,13 +256,15 @@ module wci_stim
   assign active = link_req_i.take && cfg_i.enable && !guard_locked && holdoff_done_q;
 
   // scheduler
-  logic sched_next;
-  logic sched_done;
-  logic sched_end;
+  logic [OFFSET_W-1:0] window_ticks_q;
+  logic ceiling_busy;
+  logic record_full;
+  logic sched_launch;
+  logic sched_emit;
+  logic sched_last;
   logic [CHANNEL_W-1:0] sched_channel;
   logic [OFFSET_W-1:0] sched_start;
   logic sched_busy;
-  logic [OFFSET_W-1:0] window_ticks_q;
 
   always_ff @(posedge clk_i) begin
     if (tick_i.slot) window_ticks_q <= window_ticks;
@@ -271,6 +274,7 @@ module wci_stim
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .window_i      (window_q),
+      .take_i        (link_req_i.take),
       .active_i      (active),
       .window_ticks_i(window_ticks_q),
       .selected_i    (selected_q),
@@ -280,52 +284,58 @@ module wci_stim
       .spacing_i     (spacing),
       .min_gap_i     (cfg_i.min_gap),
       .length_i      (pulse_length),
-      .next_i        (sched_next),
-      .done_o        (sched_done),
-      .end_o         (sched_end),
+      .hold_i        (limits_busy || ceiling_busy),
+      .room_i        (!record_full),
+      .launch_o      (sched_launch),
+      .emit_o        (sched_emit),
+      .last_o        (sched_last),
       .channel_o     (sched_channel),
       .start_o       (sched_start),
       .busy_o        (sched_busy)
   );
 
-  // record under check
-  wci_pulse_rec_t sched_rec;
-  logic sched_record;
-  logic lookup_valid_q;
+  // channel lookup, then code limit and clamp, in separate cycles
+  localparam wci_pulse_rec_t Terminator = '{valid: 1'b1, last: 1'b1, default: '0};
+
+  logic clamp_valid_q;
+  logic clamp_last_q;
   logic [ELECTRODE_W-1:0] lookup_electrode_q;
   logic [CODE_W-1:0] lookup_code_q;
-  logic [CODE_W-1:0] sched_code;
-  logic [CODE_W-1:0] electrode_code_limit;
-  limit_t electrode_limit;
+  logic [OFFSET_W-1:0] lookup_start_q;
   logic [CODE_W-1:0] ceiling;
-
-  assign sched_record = sched_done && !sched_end;
+  logic [CODE_W-1:0] frame_ceiling_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lookup_valid_q <= 1'b0;
+      clamp_valid_q   <= 1'b0;
+      frame_ceiling_q <= '1;
     end else begin
-      lookup_valid_q <= sched_record;
+      clamp_valid_q <= sched_emit;
+      if (sched_launch) frame_ceiling_q <= ceiling;
     end
   end
 
-  // the channel lookup is registered to keep the two table lookups in separate cycles
   always_ff @(posedge clk_i) begin
-    if (sched_record) begin
+    if (sched_emit) begin
+      clamp_last_q       <= sched_last;
       lookup_electrode_q <= electrode_q[sched_channel];
-      lookup_code_q <= code_q[sched_channel];
+      lookup_code_q      <= code_q[sched_channel];
+      lookup_start_q     <= sched_start;
     end
   end
+
+  wci_pulse_rec_t sched_rec;
+  wci_pulse_rec_t record_in;
+  logic [CODE_W-1:0] sched_code;
+  logic [CODE_W-1:0] electrode_code_limit;
 
   assign electrode_code_limit = lookup_electrode_q < ELECTRODE_W'(ELECTRODE_COUNT)
                               ? code_limit_q[lookup_electrode_q[ElectrodeIndexW-1:0]] : '0;
-  assign electrode_limit = lookup_electrode_q < ELECTRODE_W'(ELECTRODE_COUNT)
-                         ? limit_active_q[lookup_electrode_q[ElectrodeIndexW-1:0]] : '0;
 
   always_comb begin
     sched_code = lookup_code_q;
     if (electrode_code_limit < sched_code) sched_code = electrode_code_limit;
-    if (ceiling < sched_code) sched_code = ceiling;
+    if (frame_ceiling_q < sched_code) sched_code = frame_ceiling_q;
   end
 
   assign sched_rec = '{
@@ -336,16 +346,44 @@ module wci_stim
           width: cfg_i.width,
           gap: cfg_i.gap,
           code: sched_code,
-          offset: sched_start
+          offset: lookup_start_q
       };
 
-  // independent checker
-  logic check_result;
-  logic check_pass;
-  logic ceiling_busy;
-  logic guard_lockout;
-  logic violation_event;
-  logic checker_busy;
+  assign record_in = clamp_last_q ? Terminator : sched_rec;
+
+  // record FIFO
+  localparam int unsigned RecordCountW = $clog2(STIM_RECORD_DEPTH + 1);
+
+  logic record_pop;
+  logic record_valid;
+  wci_pulse_rec_t record_head;
+  logic [RecordCountW-1:0] record_count;
+
+  wci_stim_fifo #(
+      .DEPTH(STIM_RECORD_DEPTH),
+      .WIDTH($bits(wci_pulse_rec_t))
+  ) u_records (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .push_i (clamp_valid_q),
+      .data_i (record_in),
+      .pop_i  (record_pop),
+      .valid_o(record_valid),
+      .data_o (record_head),
+      .full_o (record_full),
+      .count_o(record_count)
+  );
+
+  // independent checker on the handoff
+  limit_t electrode_limit;
+  logic   record_ready;
+  logic   guard_lockout;
+  logic   violation_event;
+  logic   checker_busy;
+
+  assign electrode_limit = record_head.electrode < ELECTRODE_W'(ELECTRODE_COUNT)
+                         ? limit_active_q[record_head.electrode[ElectrodeIndexW-1:0]] : '0;
+  assign record_pop = record_valid && record_ready;
 
   wci_stim_checker u_checker (
       .clk_i         (clk_i),
@@ -357,11 +395,12 @@ module wci_stim
       .ramp_frames_i (cfg_i.ramp_frames),
       .spacing_i     (spacing),
       .min_gap_i     (cfg_i.min_gap),
-      .check_i       (lookup_valid_q),
-      .record_i      (sched_rec),
+      .record_valid_i(record_valid),
+      .record_i      (record_head),
       .limit_i       (electrode_limit),
-      .result_o      (check_result),
-      .pass_o        (check_pass),
+      .record_ready_o(record_ready),
+      .pulse_o       (pulse_o),
+      .pulse_ready_i (pulse_ready_i),
       .ceiling_o     (ceiling),
       .ceiling_busy_o(ceiling_busy),
       .locked_o      (guard_locked),
@@ -370,75 +409,18 @@ module wci_stim
       .busy_o        (checker_busy)
   );
 
-  // record output
-  wci_stim_out_e out_d;
-  wci_pulse_rec_t pulse_q, pulse_d;
-  wci_pulse_rec_t checked_q;
-
-  always_ff @(posedge clk_i) begin
-    if (lookup_valid_q) checked_q <= sched_rec;
-  end
-
-  always_comb begin
-    out_d      = out_q;
-    pulse_d    = pulse_q;
-    sched_next = 1'b0;
-
-    unique case (out_q)
-      STIM_OUT_IDLE: begin
-        if (window_q && active) begin
-          out_d = STIM_OUT_START;
-        end else if (window_q && link_req_i.take) begin
-          pulse_d = '{valid: 1'b1, last: 1'b1, default: '0};
-          out_d   = STIM_OUT_HOLD;
-        end
-      end
-
-      STIM_OUT_START: begin
-        if (!limits_busy && !ceiling_busy) begin
-          sched_next = 1'b1;
-          out_d = STIM_OUT_SCHED;
-        end
-      end
-
-      STIM_OUT_SCHED: begin
-        if (sched_done && sched_end) begin
-          pulse_d = '{valid: 1'b1, last: 1'b1, default: '0};
-          out_d   = STIM_OUT_HOLD;
-        end else if (sched_done) begin
-          out_d = STIM_OUT_CHECK;
-        end
-      end
-
-      STIM_OUT_CHECK: begin
-        if (check_result) begin
-          pulse_d = check_pass ? checked_q : '{valid: 1'b1, default: '0};
-          out_d   = STIM_OUT_HOLD;
-        end
-      end
-
-      STIM_OUT_HOLD: begin
-        if (pulse_ready_i) begin
-          pulse_d.valid = 1'b0;
-          out_d = pulse_q.last ? STIM_OUT_IDLE : STIM_OUT_START;
-        end
-      end
-
-      default: out_d = STIM_OUT_IDLE;
-    endcase
-  end
+  logic handover_last;
+  assign handover_last = pulse_o.valid && pulse_ready_i && pulse_o.last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_q   <= STIM_OUT_IDLE;
-      pulse_q <= '0;
-    end else begin
-      out_q   <= out_d;
-      pulse_q <= pulse_d;
+      frame_open_q <= 1'b0;
+    end else if (window_q && link_req_i.take) begin
+      frame_open_q <= 1'b1;
+    end else if (handover_last) begin
+      frame_open_q <= 1'b0;
     end
   end
-
-  assign pulse_o = pulse_q;
 
   // status
   assign status_o = '{
@@ -449,9 +431,8 @@ module wci_stim
 
   assign busy_o = tick_i.slot || tick_i.commit || window_q || (tick_i.link_bit && !holdoff_done_q)
                || map_accept || link_req_i.take || link_req_i.drop || cfg_req_i.valid || cfg_ack_q
-               || limits_busy || divide_busy || sched_busy || checker_busy
-               || (out_q != STIM_OUT_IDLE && out_q != STIM_OUT_HOLD)
-               || (out_q == STIM_OUT_HOLD && pulse_ready_i);
+               || limits_busy || divide_busy || sched_busy || clamp_valid_q || record_pop
+               || checker_busy;
 
   // unused inputs
   logic unused_inputs;
@@ -472,7 +453,12 @@ module wci_stim
   `WCI_ASSERT_NEVER(cfg_ack_without_request_a, cfg_rsp_o.ack && !cfg_req_i.valid, clk_i, rst_ni)
   `WCI_ASSERT(cfg_ack_single_a, cfg_rsp_o.ack |=> !cfg_rsp_o.ack, clk_i, rst_ni)
   `WCI_ASSERT_NEVER(take_and_drop_a, link_req_i.take && link_req_i.drop, clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(take_idle_only_a, link_req_i.take && out_q != STIM_OUT_IDLE, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(take_in_open_frame_a, link_req_i.take && frame_open_q, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(take_outside_window_a, link_req_i.take && !window_q, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(record_outside_frame_a,
+                    (clamp_valid_q || record_valid || pulse_o.valid) && !frame_open_q, clk_i,
+                    rst_ni)
+  `WCI_ASSERT(record_count_a, record_count <= RecordCountW'(STIM_RECORD_DEPTH), clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(pulse_valid_known_a, pulse_o.valid, clk_i, rst_ni)
 
 `ifndef SYNTHESIS

@@ -12,6 +12,7 @@ module wci_stim_sched
 
     // window start
     input logic                                   window_i,
+    input logic                                   take_i,
     input logic                                   active_i,
     input logic [     OFFSET_W-1:0]               window_ticks_i,
     input logic [CHANNEL_COUNT-1:0]               selected_i,
@@ -24,10 +25,12 @@ module wci_stim_sched
     input logic [              7:0] min_gap_i,
     input logic [              9:0] length_i,
 
-    // one step per request
-    input  logic                 next_i,
-    output logic                 done_o,
-    output logic                 end_o,
+    // steps into the record path
+    input  logic                 hold_i,
+    input  logic                 room_i,
+    output logic                 launch_o,
+    output logic                 emit_o,
+    output logic                 last_o,
     output logic [CHANNEL_W-1:0] channel_o,
     output logic [ OFFSET_W-1:0] start_o,
     output logic                 busy_o
@@ -49,23 +52,57 @@ module wci_stim_sched
   due_t [CHANNEL_COUNT-1:0] due_q;
   due_t [CHANNEL_COUNT-1:0] due_d;
   logic [CHANNEL_COUNT-1:0] carried_q, carried_d;
+  logic [CHANNEL_COUNT-1:0] zc_frame_q;
+  logic active_q;
   logic prev_valid_q, prev_valid_d;
   time_t prev_start_q, prev_start_d;
   time_t prev_end_q, prev_end_d;
+  time_t earliest_q, earliest_d;
 
-  logic [CHANNEL_W-1:0] pick_channel_q, pick_channel_d;
-  due_t pick_due_q, pick_due_d;
-  logic staged_q, staged_d;
-  logic [CHANNEL_COUNT-1:0] zc_frame_q;
+  logic pick_valid_q;
+  logic [CHANNEL_W-1:0] pick_channel_q;
+  due_t pick_due_q;
 
-  logic done_q, done_d;
-  logic end_q, end_d;
-  logic [CHANNEL_W-1:0] channel_q, channel_d;
-  logic [OFFSET_W-1:0] start_q, start_d;
-
-  // window in sixteenths
+  // window and rules in the units of the timers
   wide_t window_due;
+  time_t window_time;
+  time_t step_ticks;
+  time_t after_end;
+  time_t after_start;
+  time_t first_earliest;
+
   assign window_due = wide_t'({window_ticks_i, 4'b0});
+  assign window_time = time_t'({1'b0, window_ticks_i});
+  assign step_ticks = time_t'({1'b0, length_i}) + time_t'({6'b0, min_gap_i}) < time_t'({6'b0, spacing_i})
+                    ? time_t'({6'b0, spacing_i}) : time_t'({1'b0, length_i}) + time_t'({6'b0, min_gap_i});
+
+  // earliest start of the first step, from the previous pulse
+  always_comb begin
+    after_end = prev_end_q + time_t'({6'b0, min_gap_i});
+    after_start = prev_start_q + time_t'({6'b0, spacing_i});
+    first_earliest = '0;
+    if (prev_valid_q && after_end > first_earliest) first_earliest = after_end;
+    if (prev_valid_q && after_start > first_earliest) first_earliest = after_start;
+  end
+
+  // One adder per channel serves the window update, the catch-up and the carried flags. It adds
+  // the channel's period in a catch-up cycle and subtracts the window otherwise.
+  wide_t earliest_due;
+  wide_t [CHANNEL_COUNT-1:0] channel_step;
+  wide_t [CHANNEL_COUNT-1:0] moved;
+  logic [CHANNEL_COUNT-1:0] behind;
+
+  assign earliest_due = wide_t'({earliest_q, 4'b0});
+
+  always_comb begin
+    for (int c = 0; c < CHANNEL_COUNT; c++) begin
+      if (state_q != STIM_SCHED_CATCH) channel_step[c] = -window_due;
+      else if (zc_frame_q[c]) channel_step[c] = window_due;
+      else channel_step[c] = wide_t'({1'b0, period_i});
+      moved[c]  = wide_t'(due_q[c]) + channel_step[c];
+      behind[c] = selected_i[c] && earliest_due >= moved[c];
+    end
+  end
 
   // ties go to the left, which holds the lower channel
   function automatic logic left_wins(logic left_valid, due_t left_due, logic right_valid,
@@ -147,166 +184,169 @@ module wci_stim_sched
   assign tree_due     = high_due[TreeLevels-StageLevel][0];
   assign tree_channel = high_channel[TreeLevels-StageLevel][0];
 
-  // start of the picked pulse
+  // placement of the picked pulse
   time_t floor_ticks;
-  time_t after_end;
-  time_t after_start;
   time_t start;
   wide_t pick_period;
   wide_t next_due;
-  logic  skip;
   logic  past_window;
 
   always_comb begin
     floor_ticks = time_t'(pick_due_q >>> 4);
-    after_end   = prev_end_q + time_t'({6'b0, min_gap_i});
-    after_start = prev_start_q + time_t'({6'b0, spacing_i});
-    start       = floor_ticks < 0 ? '0 : floor_ticks;
-    if (prev_valid_q && after_end > start) start = after_end;
-    if (prev_valid_q && after_start > start) start = after_start;
-    pick_period = zc_frame_q[pick_channel_q[ChannelIndexW-1:0]] ? window_due : wide_t'({1'b0, period_i});
+    start = floor_ticks < earliest_q ? earliest_q : floor_ticks;
+    pick_period = zc_frame_q[pick_channel_q[ChannelIndexW-1:0]] ? window_due
+                : wide_t'({1'b0, period_i});
     next_due = wide_t'(pick_due_q) + pick_period;
-    skip = wide_t'({start, 4'b0}) >= next_due;
-    past_window = start >= time_t'({1'b0, window_ticks_i});
+    past_window = !pick_valid_q || start >= window_time;
   end
 
   // window update and steps
   wide_t shifted;
-  wide_t channel_due;
 
   always_comb begin
-    state_d        = state_q;
-    due_d          = due_q;
-    carried_d      = carried_q;
-    prev_valid_d   = prev_valid_q;
-    prev_start_d   = prev_start_q;
-    prev_end_d     = prev_end_q;
-    pick_channel_d = pick_channel_q;
-    pick_due_d     = pick_due_q;
-    staged_d       = 1'b0;
-    done_d         = 1'b0;
-    end_d          = 1'b0;
-    channel_d      = channel_q;
-    start_d        = start_q;
-    shifted        = '0;
-    channel_due    = '0;
+    state_d      = state_q;
+    due_d        = due_q;
+    carried_d    = carried_q;
+    prev_valid_d = prev_valid_q;
+    prev_start_d = prev_start_q;
+    prev_end_d   = prev_end_q;
+    earliest_d   = earliest_q;
+    launch_o     = 1'b0;
+    emit_o       = 1'b0;
+    last_o       = 1'b0;
+    shifted      = '0;
 
-    if (window_i) begin
-      for (int c = 0; c < CHANNEL_COUNT; c++) begin
-        shifted = wide_t'(due_q[c]) - window_due;
-        if (shifted < 0 && !(carried_q[c] && active_i)) begin
-          shifted = wide_t'(c << (STIM_STAGGER_SHIFT + 4));
-        end
-        if (active_i && selected_i[c] && zc_valid_i[c]) begin
-          shifted = wide_t'({zc_offset_i[c], 4'b0});
-        end
-        due_d[c] = due_t'(shifted);
-      end
-      carried_d    = '0;
-      prev_start_d = prev_start_q - time_t'({1'b0, window_ticks_i});
-      prev_end_d   = prev_end_q - time_t'({1'b0, window_ticks_i});
-      if (!prev_valid_q || prev_end_d < -time_t'(STIM_FORGET_TICKS)) prev_valid_d = 1'b0;
-      state_d = STIM_SCHED_IDLE;
-    end else begin
-      unique case (state_q)
-        STIM_SCHED_IDLE: begin
-          if (next_i) state_d = STIM_SCHED_PICK;
-        end
-
-        // the first cycle only loads the stage register
-        STIM_SCHED_PICK: begin
-          if (!staged_q) begin
-            staged_d = 1'b1;
-          end else if (tree_valid) begin
-            pick_channel_d = tree_channel;
-            pick_due_d     = tree_due;
-            state_d        = STIM_SCHED_EVAL;
-          end else begin
-            done_d  = 1'b1;
-            end_d   = 1'b1;
-            state_d = STIM_SCHED_IDLE;
-          end
-        end
-
-        STIM_SCHED_EVAL: begin
-          if (skip) begin
-            due_d[pick_channel_q[ChannelIndexW-1:0]] = due_t'(next_due);
-            state_d = STIM_SCHED_PICK;
-          end else if (past_window) begin
-            for (int c = 0; c < CHANNEL_COUNT; c++) begin
-              channel_due  = wide_t'(due_q[c]);
-              carried_d[c] = selected_i[c] && channel_due < window_due;
+    unique case (state_q)
+      STIM_SCHED_IDLE: begin
+        if (window_i) begin
+          for (int c = 0; c < CHANNEL_COUNT; c++) begin
+            shifted = moved[c];
+            if (shifted < 0 && !(carried_q[c] && active_i)) begin
+              shifted = wide_t'(c << (STIM_STAGGER_SHIFT + 4));
             end
-            done_d  = 1'b1;
-            end_d   = 1'b1;
+            if (active_i && selected_i[c] && zc_valid_i[c]) begin
+              shifted = wide_t'({zc_offset_i[c], 4'b0});
+            end
+            due_d[c] = due_t'(shifted);
+          end
+          carried_d    = '0;
+          prev_start_d = prev_start_q - window_time;
+          prev_end_d   = prev_end_q - window_time;
+          if (!prev_valid_q || prev_end_d < -time_t'(STIM_FORGET_TICKS)) prev_valid_d = 1'b0;
+          if (take_i) state_d = STIM_SCHED_START;
+        end
+      end
+
+      // an empty frame is only its terminator, and needs neither limits nor ceiling
+      STIM_SCHED_START: begin
+        if (!active_q) begin
+          emit_o  = 1'b1;
+          last_o  = 1'b1;
+          state_d = STIM_SCHED_IDLE;
+        end else if (!hold_i) begin
+          launch_o   = 1'b1;
+          earliest_d = first_earliest;
+          state_d    = STIM_SCHED_CATCH;
+        end
+      end
+
+      // one period per cycle for every channel behind, the tree stage loads once none is
+      STIM_SCHED_CATCH: begin
+        for (int c = 0; c < CHANNEL_COUNT; c++) begin
+          if (behind[c]) due_d[c] = due_t'(moved[c]);
+        end
+        if (behind == '0) state_d = STIM_SCHED_PICK;
+      end
+
+      STIM_SCHED_PICK: state_d = STIM_SCHED_PLACE;
+
+      STIM_SCHED_PLACE: begin
+        if (room_i) begin
+          emit_o = 1'b1;
+          if (past_window) begin
+            for (int c = 0; c < CHANNEL_COUNT; c++) begin
+              carried_d[c] = selected_i[c] && moved[c] < 0;
+            end
+            last_o  = 1'b1;
             state_d = STIM_SCHED_IDLE;
           end else begin
             due_d[pick_channel_q[ChannelIndexW-1:0]] = due_t'(next_due);
             prev_valid_d = 1'b1;
             prev_start_d = start;
             prev_end_d = start + time_t'({4'b0, length_i});
-            done_d = 1'b1;
-            channel_d = pick_channel_q;
-            start_d = start[OFFSET_W-1:0];
-            state_d = STIM_SCHED_IDLE;
+            earliest_d = start + step_ticks;
+            state_d = STIM_SCHED_CATCH;
           end
         end
+      end
 
-        default: state_d = STIM_SCHED_IDLE;
-      endcase
-    end
+      default: state_d = STIM_SCHED_IDLE;
+    endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q      <= STIM_SCHED_IDLE;
-      staged_q     <= 1'b0;
       due_q        <= '0;
       carried_q    <= '0;
-      prev_valid_q <= 1'b0;
       zc_frame_q   <= '0;
-      done_q       <= 1'b0;
-      end_q        <= 1'b0;
+      active_q     <= 1'b0;
+      prev_valid_q <= 1'b0;
     end else begin
       state_q      <= state_d;
-      staged_q     <= staged_d;
       due_q        <= due_d;
       carried_q    <= carried_d;
       prev_valid_q <= prev_valid_d;
-      done_q       <= done_d;
-      end_q        <= end_d;
-      if (window_i) zc_frame_q <= active_i ? selected_i & zc_valid_i : '0;
+      if (state_q == STIM_SCHED_IDLE && window_i) begin
+        zc_frame_q <= active_i ? selected_i & zc_valid_i : '0;
+        active_q   <= active_i;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == STIM_SCHED_PICK) begin
+    prev_start_q <= prev_start_d;
+    prev_end_q   <= prev_end_d;
+    earliest_q   <= earliest_d;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == STIM_SCHED_CATCH && behind == '0) begin
       for (int i = 0; i < StageSize; i++) begin
         stage_valid_q[i]   <= low_valid[StageLevel][i];
         stage_due_q[i]     <= low_due[StageLevel][i];
         stage_channel_q[i] <= low_channel[StageLevel][i];
       end
     end
+    if (state_q == STIM_SCHED_PICK) begin
+      pick_valid_q   <= tree_valid;
+      pick_channel_q <= tree_channel;
+      pick_due_q     <= tree_due;
+    end
   end
 
-  always_ff @(posedge clk_i) begin
-    prev_start_q   <= prev_start_d;
-    prev_end_q     <= prev_end_d;
-    pick_channel_q <= pick_channel_d;
-    pick_due_q     <= pick_due_d;
-    channel_q      <= channel_d;
-    start_q        <= start_d;
+  assign channel_o = pick_channel_q;
+  assign start_o = start[OFFSET_W-1:0];
+  assign busy_o = window_i || (state_q != STIM_SCHED_IDLE && !(state_q == STIM_SCHED_PLACE && !room_i));
+
+  // timers stay inside their width
+  logic [CHANNEL_COUNT-1:0] advance_fits;
+
+  always_comb begin
+    for (int c = 0; c < CHANNEL_COUNT; c++) begin
+      advance_fits[c] = !behind[c] || wide_t'(due_t'(moved[c])) == moved[c];
+    end
   end
 
-  assign done_o    = done_q;
-  assign end_o     = end_q;
-  assign channel_o = channel_q;
-  assign start_o   = start_q;
-  assign busy_o    = window_i || next_i || state_q != STIM_SCHED_IDLE || done_q;
-
-  `WCI_ASSERT_NEVER(next_while_busy_a, next_i && state_q != STIM_SCHED_IDLE, clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(staged_outside_pick_a, staged_q && state_q != STIM_SCHED_PICK, clk_i, rst_ni)
-  `WCI_ASSERT(emitted_in_window_a, !(done_q && !end_q) || start_q < window_ticks_i, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(window_while_busy_a, window_i && state_q != STIM_SCHED_IDLE, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(emit_without_room_a, emit_o && !room_i, clk_i, rst_ni)
+  `WCI_ASSERT(emitted_in_window_a, !(emit_o && !last_o) || start < window_time, clk_i, rst_ni)
+  `WCI_ASSERT(earliest_not_negative_a,
+              !(state_q == STIM_SCHED_CATCH || state_q == STIM_SCHED_PLACE) || earliest_q >= 0,
+              clk_i, rst_ni)
+  `WCI_ASSERT(catch_up_fits_a, state_q != STIM_SCHED_CATCH || advance_fits == '1, clk_i, rst_ni)
+  `WCI_ASSERT(next_due_fits_a, !(emit_o && !last_o) || wide_t'(due_t'(next_due)) == next_due,
+              clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(state_known_a, state_q, clk_i, rst_ni)
 
 endmodule
