@@ -1,9 +1,14 @@
 """Reference model of wci_stim, written from the interface specification, section Pulse scheduling (wci_stim)."""
 
+from collections import Counter
+
 HOLDOFF_TICKS = 8700
 WIDTH_MIN = 2
 GAP_MIN = 1
 FORGET_TICKS = 4096
+
+TERMINATOR = dict(present=0, last=1, electrode=0, width=0, gap=0, code=0, offset=0)
+SUPPRESSED = dict(present=0, last=0, electrode=0, width=0, gap=0, code=0, offset=0)
 
 
 class Build:
@@ -40,17 +45,24 @@ class StimConfig:
 
 
 class StimModel:
-    def __init__(self, build):
+    """catch_up=False keeps the superseded rule, which skipped one missed pulse of the picked channel
+    at a time. It is used only to show that a case separates the two rules."""
+
+    def __init__(self, build, catch_up=True):
         self.b = build
+        self.catch_up = catch_up
         n = build.channels
         self.due = [0] * n
         self.carried = [False] * n
         self.prev = None          # (start, end) of the scheduler
         self.check_prev = None    # (start, end) of the checker
+        self.window = 0
         self.guard = "normal"
         self.ramp_step = 0
         self.ceiling = 255
         self.holdoff_done = False
+        self.violations = 0
+        self.events = Counter()
         self.limit_active = [0] * build.electrodes
         self.limit_pending = [0] * build.electrodes
         self.cfg = StimConfig(build)
@@ -89,10 +101,13 @@ class StimModel:
 
     # one slot
     def slot(self, hop, n_ticks, slot_frame, take, frame, strategy, force=None):
-        """frame: dict channel -> (electrode, code, zc_valid, zc_offset) of the taken frame.
-        Returns the records handed to the link for a take, else None."""
+        """frame maps channel -> (electrode, code, zc_valid, zc_offset). For a take, returns the
+        records as they enter the record FIFO, terminator included, else None. Every pulse record
+        must then go through check() in handoff order."""
         P = 125 * hop
-        # guard advances at the slot
+        self.window = P
+
+        # guard steps before the frame is found empty
         if self.guard == "ramp":
             self.ramp_step = (self.ramp_step + 1) & 0xFF
             R = self.cfg.ramp_frames
@@ -107,13 +122,18 @@ class StimModel:
         active = take and self.cfg.enable == 1 and self.guard != "locked" and self.holdoff_done
 
         # window update
-        selected = sorted(frame.keys()) if active else []
         for c in range(self.b.channels):
             d = self.due[c] - 16 * P
             if d < 0 and not (self.carried[c] and active):
+                if self.carried[c]:
+                    self.events["carried_restaggered"] += 1
                 d = 16 * 64 * c
             if active and c in frame and frame[c][2]:
                 d = 16 * frame[c][3]
+            elif active and c in frame and self.carried[c]:
+                self.events["carried_selected"] += 1
+            elif active and self.carried[c]:
+                self.events["carried_unselected"] += 1
             self.due[c] = d
             self.carried[c] = False
         if self.prev is not None:
@@ -127,39 +147,71 @@ class StimModel:
             return None
         records = []
         if active:
-            S = self.spacing()
-            T = self.period(strategy)
-            L = 2 * self.cfg.width + self.cfg.gap
-            tc = {c: (16 * P if frame[c][2] else T) for c in selected}
-            while selected:
-                c = min(selected, key=lambda ch: (self.due[ch], ch))
-                d = self.due[c]
-                start = max(d >> 4, 0)
-                if self.prev is not None:
-                    start = max(start, self.prev[1] + self.cfg.min_gap, self.prev[0] + S)
-                if 16 * start >= d + tc[c]:
-                    self.due[c] = d + tc[c]
-                    continue
-                if start >= P:
-                    break
-                self.prev = (start, start + L)
-                self.due[c] = d + tc[c]
-                e, code = frame[c][0], frame[c][1]
-                code = min(code, self.code_limit[e] if e < self.b.electrodes else 0, self.ceiling)
-                rec = dict(present=1, last=0, electrode=e, width=self.cfg.width,
-                           gap=self.cfg.gap, code=code, offset=start)
-                records.append(self.check(rec, P, force))
-            for c in selected:
-                if self.due[c] < 16 * P:
-                    self.carried[c] = True
-        records.append(dict(present=0, last=1, electrode=0, width=0, gap=0, code=0, offset=0))
+            records = self.interleave(frame, P, strategy, force)
+        return records + [dict(TERMINATOR)]
+
+    def interleave(self, frame, P, strategy, force):
+        selected = sorted(frame.keys())
+        S = self.spacing()
+        T = self.period(strategy)
+        L = 2 * self.cfg.width + self.cfg.gap
+        # the clamp keeps the ceiling of the take for the whole frame
+        ceiling = self.ceiling
+        period = {c: (16 * P if frame[c][2] else T) for c in selected}
+        records = []
+        while selected:
+            earliest = 0
+            if self.prev is not None:
+                earliest = max(earliest, self.prev[1] + self.cfg.min_gap, self.prev[0] + S)
+
+            missed = self.advance(selected, period, earliest, frame) if self.catch_up else []
+            c = min(selected, key=lambda ch: (self.due[ch], ch))
+            d = self.due[c]
+            if any(self.due[o] == d for o in selected if o != c):
+                self.events["tie"] += 1
+            start = max(d >> 4, earliest)
+            if not self.catch_up and 16 * start >= d + period[c]:
+                self.due[c] = d + period[c]
+                continue
+
+            if start >= P:
+                if missed:
+                    self.events["catch_up_end"] += 1
+                break
+            if d < 0:
+                self.events["carried_first"] += 1
+            self.prev = (start, start + L)
+            self.due[c] = d + period[c]
+            e, code = frame[c][0], frame[c][1]
+            code = min(code, self.code_limit[e] if e < self.b.electrodes else 0, ceiling)
+            rec = dict(present=1, last=0, electrode=e, width=self.cfg.width,
+                       gap=self.cfg.gap, code=code, offset=start)
+            if force is not None:
+                rec[force[0]] = force[1]
+            records.append(rec)
+        for c in selected:
+            if self.due[c] < 16 * P:
+                self.carried[c] = True
+                self.events["carried"] += 1
         return records
 
-    def check(self, rec, P, force):
-        if force is not None:
-            rec = dict(rec, **{force[0]: force[1]})
+    def advance(self, selected, period, earliest, frame):
+        missed = [c for c in selected if 16 * earliest >= self.due[c] + period[c]]
+        for c in missed:
+            k = (16 * earliest - self.due[c]) // period[c]
+            self.due[c] += k * period[c]
+            self.events["catch_up"] += 1
+            self.events["zc_caught" if frame[c][2] else "plain_caught"] += 1
+        if any(not frame[c][2] for c in missed) and any(frame[c][2] for c in selected):
+            self.events["zc_beside"] += 1
+        return missed
+
+    def check(self, rec):
+        """Checker at the handoff. Returns the record handed to wci_link."""
+        if not rec["present"]:
+            return rec
         S = self.spacing()
-        ok = rec["offset"] < P
+        ok = rec["offset"] < self.window
         if self.check_prev is not None:
             ok = ok and rec["offset"] >= self.check_prev[1] + self.cfg.min_gap
             ok = ok and rec["offset"] >= self.check_prev[0] + S
@@ -174,6 +226,4 @@ class StimModel:
         if self.guard == "normal":
             self.guard = "ramp"
             self.ramp_step = 0
-        return dict(present=0, last=0, electrode=0, width=0, gap=0, code=0, offset=0)
-
-    violations = 0
+        return dict(SUPPRESSED)

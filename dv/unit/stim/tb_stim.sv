@@ -16,6 +16,7 @@ module tb_stim;
   wci_stim_cfg_t cfg;
   wci_strategy_t strategy;
   wci_command_t command;
+  wci_command_t unit_command;
   wci_cfg_req_t cfg_req;
   wci_cfg_rsp_t cfg_rsp;
   wci_map_rec_t map_rec;
@@ -42,7 +43,7 @@ module tb_stim;
       .tick_i           (tick),
       .cfg_i            (cfg),
       .strategy_i       (strategy),
-      .command_i        (command),
+      .command_i        (unit_command),
       .cfg_req_i        (cfg_req),
       .cfg_rsp_o        (cfg_rsp),
       .electrode_fault_i('0),
@@ -67,6 +68,9 @@ module tb_stim;
     int strategy;
     int reset;
     int commit_write;
+    int pace;
+    int hold;
+    int clear_after;
     int commit_e;
     int commit_v;
     logic [191:0] cfg;
@@ -77,8 +81,6 @@ module tb_stim;
 
   frame_t frames[$];
   int out_fd;
-  longint unsigned busy_cycles = 0;
-  always @(posedge clk) if (busy) busy_cycles++;
   logic [15:0] force_value;
   longint unsigned cycle;
 
@@ -93,7 +95,7 @@ module tb_stim;
       int nlim, nrec;
       code = $fscanf(
           fd,
-          "B %d %d %d %d %d %d %d %d %d %d %d\n",
+          "B %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           fr.hop,
           fr.awake,
           fr.commit,
@@ -104,9 +106,12 @@ module tb_stim;
           nlim,
           nrec,
           fr.reset,
-          fr.commit_write
+          fr.commit_write,
+          fr.pace,
+          fr.hold,
+          fr.clear_after
       );
-      if (code != 11) $fatal(1, "bad frame line %0d", f);
+      if (code != 14) $fatal(1, "bad frame line %0d", f);
       fr.cfg = '0;
       if (fr.commit != 0) begin
         int unsigned w[6];
@@ -177,23 +182,67 @@ module tb_stim;
     cfg_req = '0;
   endtask
 
-  // link side: decide at the slot, then pull records at a varying pace
-  int current_frame;
-  int pulling;
-  int pull_wait;
+  // link side: decide at the slot, then pull records at the frame's pace
+  localparam int PaceEveryCycle = 0;
+  localparam int PaceShort = 1;
+  localparam int PaceLong = 2;
+  localparam int PaceHold = 3;
+
+  int   current_frame;
+  int   frame_hop;
+  int   frame_pace;
+  int   frame_hold;
+  int   frame_clear_after;
+  int   pulling;
+  int   pull_wait;
+  int   long_stalls;
+  int   handoffs;
+  int   clear_step;
+
+  logic clear_pending;
+  logic clear_hold;
+  logic mid_clear;
+
+  function automatic int stall(int pace);
+    case (pace)
+      PaceShort: return $urandom_range(3, 0);
+      PaceLong: begin
+        // a few long stalls per frame, so the frame still ends before the next boundary
+        if (long_stalls < 4 && $urandom_range(7, 0) == 0) begin
+          long_stalls++;
+          return $urandom_range(frame_hop * 400, frame_hop * 50);
+        end
+        return $urandom_range(40, 0);
+      end
+      default:   return 0;
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      link_req  <= '0;
-      pulling   <= 0;
-      pull_wait <= 0;
+      link_req      <= '0;
+      pulling       <= 0;
+      pull_wait     <= 0;
+      handoffs      <= 0;
+      clear_pending <= 1'b0;
+      clear_step    <= 0;
+      mid_clear     <= 1'b0;
     end else begin
-      link_req <= '0;
+      link_req  <= '0;
+      mid_clear <= 1'b0;
       if (tick.slot && tick.slot_frame) begin
         if (stim_frame.ready && stim_frame.frame_id == tick.frame_id) begin
           link_req.take <= 1'b1;
           $fdisplay(out_fd, "S %0d take", current_frame);
-          pulling <= 1;
+          pulling       <= 1;
+          handoffs      <= 0;
+          clear_pending <= frame_clear_after >= 0;
+          clear_step    <= 0;
+          long_stalls = 0;
+          if (frame_hold > 0) pull_wait <= frame_hold;
+          else if (frame_pace == PaceHold)
+            pull_wait <= $urandom_range(frame_hop * 1000, frame_hop * 250);
+          else pull_wait <= 0;
         end else begin
           link_req.drop <= 1'b1;
           $fdisplay(out_fd, "S %0d drop", current_frame);
@@ -203,15 +252,59 @@ module tb_stim;
         $fdisplay(out_fd, "P %0d %0d %0d %0d %0d %0d %0d %0d", current_frame, pulse.present,
                   pulse.last, pulse.electrode, pulse.width, pulse.gap, pulse.code, pulse.offset);
         if (pulse.last) pulling <= 0;
-        pull_wait <= $urandom_range(40, 0);
+        handoffs  <= handoffs + 1;
+        pull_wait <= stall(frame_pace);
       end else if (pull_wait > 0) begin
         pull_wait <= pull_wait - 1;
       end
       if (status.violation_event) $fdisplay(out_fd, "V %0d", current_frame);
+
+      // mid-frame clear with the link stalled and a record waiting, and the status shortly after it
+      if (clear_hold && (pulse.valid || clear_step > 0)) begin
+        clear_step <= clear_step + 1;
+        if (clear_step == 4) mid_clear <= 1'b1;
+        if (clear_step == 10) begin
+          $fdisplay(out_fd, "K %0d %0d %0d", current_frame, status.stimulating, status.lockout);
+          clear_pending <= 1'b0;
+        end
+      end
     end
   end
 
-  assign pulse_ready = pulling != 0 && pull_wait == 0;
+  assign clear_hold  = clear_pending && pulling != 0 && handoffs == frame_clear_after;
+  assign pulse_ready = pulling != 0 && pull_wait == 0 && !clear_hold;
+
+  always_comb begin
+    unit_command = command;
+    unit_command.clear_lockout = command.clear_lockout || mid_clear;
+  end
+
+  // valid/ready rule at the record output
+  wci_pulse_rec_t offered;
+  logic offered_held;
+  longint unsigned busy_cycles = 0;
+  longint unsigned stall_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      offered_held <= 1'b0;
+    end else begin
+      if (offered_held && pulse != offered) begin
+        $fatal(1, "record of frame %0d changed while it waited for pulse_ready", current_frame);
+      end
+      if (pulse.valid && pulling == 0) begin
+        $fatal(1, "record offered outside a frame after frame %0d", current_frame);
+      end
+      offered_held <= pulse.valid && !pulse_ready;
+      offered <= pulse;
+    end
+  end
+
+  // busy_o may stay high while the link side stalls a frame, so those cycles are left out
+  always @(posedge clk) begin
+    if (busy && !(pulling != 0 && !pulse_ready)) busy_cycles++;
+    if (pulling != 0 && !pulse_ready) stall_cycles++;
+  end
 
   // map side
   wci_map_rec_t map_queue[$];
@@ -242,6 +335,10 @@ module tb_stim;
     command = '0;
     cfg_req = '0;
     current_frame = 0;
+    frame_hop = 8;
+    frame_pace = PaceEveryCycle;
+    frame_hold = 0;
+    frame_clear_after = -1;
 
     // a falling edge, so the asynchronous reset acts without a clock
     #1 rst_n = 1'b0;
@@ -287,8 +384,12 @@ module tb_stim;
       // boundary, commit and frame start
       step();
       current_frame = f;
+      frame_hop = fr.hop;
+      frame_pace = fr.pace >= 0 ? fr.pace : f % 4;
+      frame_hold = fr.hold;
+      frame_clear_after = fr.clear_after;
       tick.boundary = 1'b1;
-      tick.asleep   = fr.awake == 0;
+      tick.asleep = fr.awake == 0;
       if (fr.commit != 0) begin
         tick.commit = 1'b1;
         cfg = wci_stim_cfg_t'(fr.cfg);
@@ -356,8 +457,11 @@ module tb_stim;
     while (cycle + 400 < boundary) step();
     $fdisplay(out_fd, "T %0d %0d %0d", frames.size() - 1, status.stimulating, status.lockout);
     while (cycle + 1 < boundary) step();
-    $display("stim clock enabled in %0d of %0d cycles", busy_cycles, cycle);
-    if (busy_cycles * 4 > cycle) $fatal(1, "busy_o high in more than a quarter of the cycles");
+    $display("stim clock enabled in %0d of %0d cycles outside %0d stalled cycles", busy_cycles,
+             cycle - stall_cycles, stall_cycles);
+    if (busy_cycles * 4 > cycle - stall_cycles) begin
+      $fatal(1, "busy_o high in more than a quarter of the cycles");
+    end
     $fdisplay(out_fd, "E");
     $fclose(out_fd);
     $finish;
