@@ -154,8 +154,9 @@ state, so a mismatch names the unit that produced it.
      - Curve interpolation, crossfade blend, T and C scaling
      - Mapped records
    * - Scheduler and checker
-     - Timers, rebase, interleaver, code clamp, checker, ramp and lockout, hold-off
-     - Pulse records on the handoff to wci_link
+     - Timers, rebase, interleaver with the catch-up of every selected channel, code clamp under the
+       ceiling at the take, checker, ramp and lockout, hold-off
+     - Pulse records on the handoff to wci_link, violation events
    * - Link
      - Slot decision, keepalive count, sequence, restart, hop, fault skip
      - Decoded frames, decoded a second time in Python from the raw bits
@@ -164,6 +165,14 @@ state, so a mismatch names the unit that produced it.
        carrying frame, retries, the answer checks and the sticky faults, compliance flags and failure,
        interrupt status and ``irq_o`` from the enables
      - Telemetry field of every frame, link status events, fault bits, ``irq_o`` and register reads
+
+The scheduler model computes the whole frame at the take, because the records must not depend on how far
+the record path runs ahead of wci_link. The checker model decides every record at the take as well, but it
+moves from normal to ramp only at the ``status_o.violation_event`` that wci_stim raises for the record. The
+interface specification places the check at the output of the record FIFO (section Checker and lockout), so
+a clear of the lockout can fall between the take and the check. The events must come in the frame of their
+records, before the next slot, and the test fails as undecided when one lies within 2 cycles of a CLEAR
+write with the lockout bit, where the order of the two is not known from the ports.
 
 Stimulus
 ========
@@ -302,11 +311,41 @@ comparison and test-specific check passed.
      - Hop 32, all-channel with the base level at 0, phase width 255, interphase gap 63, minimum gap 255,
        spacing 63 and a period of 0, so every channel is due once per spacing and falls far behind.
        Tones at 520 and 540 Hz over speech-shaped noise, zero-crossing filters at those frequencies on
-       channels 0 and 1. The model counts the pulses skipped ahead of the first record of every frame,
-       and the test fails when no frame has 330 or more. It also fails when a record is handed to
+       channels 0 and 1. Every step moves the earliest start on by 828 ticks, so every channel falls 13
+       periods behind between two records, and the test fails when no frame with records has a step
+       that catches up 13 or more periods. It also fails when a record is handed to
        wci_link in or after the cycle in which its presence bit is loaded (slot + 32 (31 + 40 i) for
        record i), when a frame carries fewer records than the model, or on a checker violation
-     - Scheduler backlog at the frame start
+     - Catch-up of every channel at every step, deadline of the first record
+   * - stim-worst-frame
+     - large
+     - All-channel with the base level at 0 and spacing 63. At hop 4 every channel is due once per 4,096
+       ticks (period 65,535) and a pulse of phase width 255, interphase gap 63 and minimum gap 255 takes
+       about 1.7 windows, so the windows end with most channels carried up to a period behind. An
+       interphase gap of 0 then starts a ramp of 12 slots, and hop 32 is committed with period 0, phase
+       width 1, interphase gap 1 and minimum gap 0. The first frame at hop 32 is then a ramp step with the
+       largest backlog the window rules leave and 64 records, all refused by the checker, which wci_link
+       takes as they come. The record timing is checked as below, and the test fails when no such frame
+       catches up 90 or more periods in its first step
+     - Worst frame of the record timing
+   * - stim-hop-change
+     - large
+     - All-channel with the base level at 0, spacing 63, period 0, phase width 24, interphase gap 4 and
+       minimum gap 48, so the pulses start every 100 ticks and every window at hop 4 ends at 500 ticks with
+       all 22 channels carried. Hop 32 is then committed alone, and the first frame at hop 32 carries 40
+       records after 1,213 periods of catch-up. The record timing is checked as below, and the test fails
+       when no frame at hop 32 starts with all 22 channels carried and behind
+     - Hop increase under load, a long frame through the record FIFO
+   * - stim-clear-ramp
+     - large
+     - Hop 8, n = 8, period 0, so every window is full. A phase width of 1 starts a ramp of 8 slots and
+       is repaired at the next boundary. The lockout is cleared 8,000 cycles after the slot at which j
+       reaches 4, in a frame taken under a ceiling of 127 with about half of its 16 records still to be
+       handed over. Every code is compared with the model. The test fails when that frame was not taken in
+       the ramp, when no record handed over after the clear is clamped to its ceiling, when the next frame
+       has no code above it, or when ``status_lockout_o`` is not high at the clear and low before the next
+       handoff
+     - Ceiling held from the take, clear in mid-frame
    * - telemetry
      - large
      - Round-robin telemetry at hop 8, all-channel, with an open and a shorted electrode, one answer with
@@ -329,6 +368,16 @@ comparison and test-specific check passed.
        no stage scaled, then every stage scaled. The same steps as irq-image-error for the overflow
        interrupt and CLEAR.OVERFLOW
      - Overflow interrupt
+
+stim-worst-frame and stim-hop-change take the handoffs of every frame from the monitor log and the take
+from the slot decision. Each reports the cycles from the take to the first record and to the terminator,
+and fails when an interval exceeds the record timing of the interface specification (section Record
+timing) for its build: the take to the first record, the take to every record up to the first that
+wci_link keeps, and the load of the presence bit of a kept record to the next kept record or the
+terminator. The presence bit of the j-th kept record is loaded 991 + 1,280 j cycles after the take. Up to
+the first kept record, where wci_link takes every record on offer, each handoff must also fall in exactly
+the cycle that the record path of that section gives, with the catch-up cycles of every step (the
+periods of the channel furthest behind) and the ramp step taken from the scheduler model.
 
 Corner cases
 ------------
@@ -663,10 +712,11 @@ gates-open simulation that does not pass. The gated run keeps its own model chec
 Cover points
 ------------
 
-The checks above fail when their case is not reached: a full window at hop 4, a violation followed by
-a lockout, a sleep and a wake, an open electrode skipped while queued, exactly one drop, every compare
-running 12 bits. The monitor counts per test (frames, drops, keepalives, records, suppressed and
-skipped records, resets, wakes) are printed with the result.
+The checks above fail when their case is not reached: a full window at hop 4, a violation followed by a
+lockout, a sleep and a wake, an open electrode skipped while queued, exactly one drop, every compare
+running 12 bits, a frame at hop 32 with every channel carried from hop 4, the worst frame of the record
+timing, a clear of the lockout inside a frame taken in a ramp. The monitor counts per test (frames,
+drops, keepalives, records, suppressed and skipped records, resets, wakes) are printed with the result.
 
 Unit tests
 ==========

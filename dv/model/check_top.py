@@ -424,6 +424,8 @@ class Checker:
                 elif addr == regs.ADDR["CLEAR"] and strobe & 1:
                     # the clear command acts in the unit one cycle after the register write
                     merged.append((cycle + 1, 1, "TELREG", (addr, data & 0xFF)))
+        self.lockout_clears = [a[0] for a in self.apb if a[1] == "w" and not a[5] and a[2] == regs.ADDR["CLEAR"]
+                               and a[4] & 1 and a[3] & regs.CLEAR_LOCKOUT]
         if {"telemetry", "telemetry_model"} & set(self.setup["checks"]):
             for cycle, frame in self.frames.items():
                 merged.append((cycle, 2, "LINKFRAME", frame))
@@ -478,8 +480,9 @@ class Checker:
         # violations of the scheduler model before a reset still count against the events
         self.violations_before_reset = getattr(self, "violations_before_reset", 0)
         if hasattr(self, "stim"):
-            self.violations_before_reset += self.stim.violations
-        self.stim = CountingScheduler(b.channel_count, b.spacing_min)
+            # records still queued at the reset never reach the checker
+            self.violations_before_reset += self.stim.violations - self.stim.pending_violations
+        self.stim = units.Scheduler(b.channel_count, b.spacing_min)
         self.stim.rebuild(self.config.limit_active, self.config.field("stim", "width"))
         self.zc = units.ZeroCrossing()
         self.image_error = False
@@ -508,6 +511,7 @@ class Checker:
         self.sel_history = getattr(self, "sel_history", [])
         self.link_history = getattr(self, "link_history", [])
         self.taken_frames = getattr(self, "taken_frames", [])
+        self.stim_frames = getattr(self, "stim_frames", [])
         self.map_history = getattr(self, "map_history", {})
 
     # events
@@ -545,7 +549,6 @@ class Checker:
         if name == "clear":
             if value & regs.CLEAR_LOCKOUT:
                 self.stim.clear_lockout()
-                self.lift_ceiling()
             if value & regs.CLEAR_IMAGE_ERROR:
                 self.image_error = False
         elif name == "telemetry":
@@ -553,15 +556,6 @@ class Checker:
             self.telemetry_catch_up(cycle)
             self.telemetry.host = value
             self.telemetry.host_since = cycle + 1
-
-    def lift_ceiling(self):
-        """Records computed after a clear of the lockout take their codes without the ramp ceiling."""
-        # a record is computed when the link takes the one before it, so the next one keeps its code
-        expect = getattr(self, "pulse_expect", [])
-        for index in range(1, len(expect)):
-            record = expect[index]
-            if record[1]:
-                expect[index] = record[:5] + (self.pulse_free_codes[index],) + record[6:]
 
     def telemetry_catch_up(self, cycle):
         """A request starts as soon as none is active, under the link registers of that time."""
@@ -962,9 +956,19 @@ class Checker:
         strategy = getattr(self, "current_strategy", (0, 0, 0, 256))
         period = (stim["period"] >> (16 * (strategy[0] % 8))) & 0xFFFF
         n_ticks = (cycle - self.release) // 32 if self.release is not None else 0
+        if self.stim.pending_violations:
+            r.fail("stim", "%d violations of the frame before the slot at %d never raised violation_event" % (
+                self.stim.pending_violations, cycle))
+            while self.stim.pending_violations:
+                self.stim.violation()
         records = self.stim.slot(window, take, drop and slot_frame, frame_id, stim, period, n_ticks,
                                  self.config.limit_active, stim["ramp_frames"])
         if records is not None:
+            # the ceiling of the frame is sampled up to 17 cycles after the take, and the model takes it at
+            # the take, so a clear of the lockout in between is left undecided
+            near = [c for c in self.lockout_clears if cycle <= c <= cycle + 20]
+            r.expect("stim", not near, "clear_lockout written at %d while the ceiling of the frame of the slot at "
+                     "%d is sampled, the order is undecided" % (near[0] if near else 0, cycle))
             self.take_cycles = []
             self.taken_frames.append((cycle, self.stim.skips, records[:-1], self.fault, self.take_cycles))
             due = {entry[0]: entry[3] for entry in self.stim.selection.values() if entry[2]}
@@ -973,7 +977,11 @@ class Checker:
                     self.count("zc_pulses")
                     self.count("zc_on_time", int(record[6] == due[record[2]]))
             self.pulse_expect = list(records)
-            self.pulse_free_codes = list(self.stim.free_codes)
+            self.stim_frames.append({"slot": cycle, "take": cycle + 1, "hop": hop, "records": records[:-1],
+                                     "ceiling": self.stim.frame_ceiling, "skips": self.stim.skips,
+                                     "carried": self.stim.carried_in, "active": self.stim.active,
+                                     "steps": list(self.stim.steps), "ramp": self.stim.ramp_step,
+                                     "handoffs": []})
             self.take_records = []
             self.take_frame = {"cycle": cycle, "hop": hop}
         # frame sent in this slot
@@ -1069,7 +1077,8 @@ class Checker:
             self.results.fail("stim", "unexpected pulse record %s at %d" % (seen, cycle))
             return
         want = expect.pop(0)
-        self.pulse_free_codes.pop(0)
+        kept = bool(seen[1]) and not (self.fault >> seen[2]) & 1
+        self.stim_frames[-1]["handoffs"].append((cycle, seen, kept))
         self.results.expect("stim", seen == want, "pulse record at %d is %s, model %s" % (cycle, seen, want))
         self.count("pulse_records")
         if seen[0] == 0 and seen[1] == 0:
@@ -1168,6 +1177,14 @@ class Checker:
     def on_VIOLATION(self, cycle, fields):
         self.telemetry.event(cycle, "checker")
         self.count("violation_events")
+        if not self.stim.pending_violations:
+            self.results.fail("stim", "violation_event at %d, the model refuses no queued record" % cycle)
+            return
+        # the clear command reaches wci_stim a cycle after the register write, and wins in a common cycle
+        near = [c for c in self.lockout_clears if abs(cycle - c) <= 2]
+        self.results.expect("stim", not near, "violation_event at %d within 2 cycles of a clear_lockout at %d, "
+                            "the order is undecided" % (cycle, near[0] if near else 0))
+        self.stim.violation()
 
     def finish(self):
         r = self.results
@@ -1586,47 +1603,20 @@ def check_zc(checker, results):
         results.expect("sel", stats.get("zc_channel2", 0) > 0, "no crossing on channel 2 after its filter was enabled")
 
 
-class CountingScheduler(units.Scheduler):
-    """The scheduler model, also counting the pulses skipped ahead of the first record of a frame."""
-
-    def slot(self, *args):
-        self.skips = 0
-        return super().slot(*args)
-
-    def _interleave(self, window, cfg, period, spacing, limits):
-        self.skips = skips_ahead(self, window, cfg, period, spacing)
-        return super()._interleave(window, cfg, period, spacing, limits)
-
-
-def skips_ahead(scheduler, window, cfg, period, spacing):
-    due = {c: scheduler.due[c] for c in scheduler.selection}
-    earliest = 0
-    if scheduler.prev is not None:
-        earliest = max(scheduler.prev[1] + cfg["min_gap"], scheduler.prev[0] + spacing, 0)
-    skips = 0
-    while due:
-        channel = min(due, key=lambda c: (due[c], c))
-        step = 16 * window if scheduler.selection[channel][2] else period
-        if 16 * max(due[channel] >> 4, earliest) < due[channel] + step:
-            break
-        due[channel] += step
-        skips += 1
-    return skips
-
-
-# A frame counts as backlogged when this many pulses are skipped before its first record. At the rate
-# wci_stim skips in stim-backlog (a frame with 400 skips handed over its first record at slot + 1,210),
-# this is about where the first presence bit at slot + 992 is reached.
-BACKLOG_SKIPS = 330
+# A frame counts as backlogged when one of its steps catches a channel up by this many periods. In
+# stim-backlog a step moves the earliest start on by 2 x 255 + 63 + 255 = 828 ticks against a period of
+# 63 ticks, so every channel falls 13 periods behind between two records.
+BACKLOG_PERIODS = 13
 
 
 def check_backlog(checker, results):
     # The presence bit of record i is loaded at the end of cycle slot + 32 (31 + 40 i), and the link
     # must already hold the record in that cycle.
     late, lost, backlogged = [], [], []
+    steps = {frame["slot"]: frame["steps"] for frame in checker.stim_frames}
     for slot, skips, records, fault, handed in checker.taken_frames:
         expected = sum(1 for r in records if r[1] and not (fault >> r[2]) & 1)
-        if expected and skips >= BACKLOG_SKIPS:
+        if expected and max(steps.get(slot) or [0]) >= BACKLOG_PERIODS:
             backlogged.append((slot, skips))
         for index, cycle in enumerate(handed):
             if cycle >= slot + 32 * (31 + 40 * index):
@@ -1637,18 +1627,183 @@ def check_backlog(checker, results):
             lost.append((slot, expected - len(sent["records"])))
 
     most = max((frame[1] for frame in checker.taken_frames), default=0)
-    results.figure("scheduler backlog: %d taken frames, %d with at least %d skips ahead of the first record "
-                   "(largest %d), %d with a record handed over after its presence bit was due, %d frames lost "
-                   "%d records" % (len(checker.taken_frames), len(backlogged), BACKLOG_SKIPS, most, len(late), len(lost),
-                                   sum(n for _, n in lost)))
-    results.expect("stim", backlogged, "no frame started with a backlog of %d skips, the case was not reached" %
-                   BACKLOG_SKIPS)
+    periods = max((max(frame["steps"] or [0]) for frame in checker.stim_frames), default=0)
+    results.figure("scheduler backlog: %d taken frames, %d with a step of at least %d catch-up periods (largest "
+                   "%d), at most %d pulses skipped between the previous record and the first record of a frame, "
+                   "%d with a record handed over after its presence bit was due, %d frames lost %d records" % (
+                       len(checker.taken_frames), len(backlogged), BACKLOG_PERIODS, periods, most, len(late),
+                       len(lost), sum(n for _, n in lost)))
+    results.expect("stim", backlogged, "no frame with records had a step of %d catch-up periods, the case was "
+                   "not reached" % BACKLOG_PERIODS)
     results.expect("sel", checker.stats.get("zc_records", 0) > 0, "no selected record carried a crossing")
     for slot, index, offset in late[:REPORT_LIMIT]:
         results.fail("stim", "frame of the slot at %d: record %d handed over at slot + %d, its presence bit is "
                      "loaded at slot + %d" % (slot, index, offset, 32 * (31 + 40 * index)))
     for slot, missing in lost[:REPORT_LIMIT]:
         results.fail("link", "frame of the slot at %d carries %d records fewer than the model" % (slot, missing))
+
+
+# Record timing of the interface specification (section Record timing), in cycles: take to the first
+# record, take to every record up to the first that wci_link keeps, and presence bit of a kept record to
+# the next kept record or the terminator.
+RECORD_TIMING_BOUND = {"large": (145, 464, 326), "small": (85, 245, 167)}
+
+# The first presence bit is loaded in the cycle 991 cycles after the take, and every later one 1,280
+# cycles after the one before.
+PRESENCE_LOAD = 991
+RECORD_CYCLES = 1280
+
+
+def record_timing(frame):
+    """Intervals of one frame handed over whole, or None: first record and terminator from the take,
+    every record up to the first kept one from the take, and the presence bit loads to the next kept
+    record or the terminator."""
+    handoffs = frame["handoffs"]
+    if not handoffs or not handoffs[-1][1][0]:
+        return None
+    take = frame["take"]
+    kept = [index for index, handoff in enumerate(handoffs) if handoff[2]]
+    early = handoffs[:kept[0] + 1] if kept else handoffs
+    paced = []
+    for order, index in enumerate(kept):
+        following = kept[order + 1] if order + 1 < len(kept) else len(handoffs) - 1
+        paced.append(handoffs[following][0] - (take + PRESENCE_LOAD + RECORD_CYCLES * order))
+    return {"first": handoffs[0][0] - take, "terminator": handoffs[-1][0] - take,
+            "early": [cycle - take for cycle, _, _ in early], "paced": paced}
+
+
+def expected_handoffs(frame):
+    """Handoff cycles after the take while wci_link takes every record on offer, None where not given."""
+    if not frame["active"]:
+        return [6]
+    if not frame["steps"]:
+        return None
+    start = 9 + (16 if frame["ramp"] else 0)
+    return [start + 3 * index + sum(frame["steps"][:index + 1]) for index in range(len(frame["steps"]))]
+
+
+# The worst frame must catch up at least this many periods in its first step, three quarters of the
+# 120 cycles that the largest backlog costs in the large build.
+WORST_FIRST_STEP = 90
+
+
+def timing_case(checker, frame):
+    """The frame a record timing test is built for."""
+    checks = checker.setup["checks"]
+    if frame["hop"] != 32:
+        return False
+    if "hop_backlog" in checks:
+        return frame["carried"] == checker.build.channel_count and frame["skips"] > 0
+    if "worst_frame" in checks:
+        full = model.max_records(32, checker.build.spacing_min)
+        return (frame["ramp"] and frame["steps"] and frame["steps"][0] >= WORST_FIRST_STEP
+                and len(frame["records"]) == full and not any(record[1] for record in frame["records"]))
+    return False
+
+
+def check_record_timing(checker, results):
+    measured = [(frame, record_timing(frame)) for frame in checker.stim_frames]
+    measured = [(frame, timing) for frame, timing in measured if timing is not None]
+    if not results.expect("stim", measured, "no taken frame was handed over whole"):
+        return
+    case = [entry for entry in measured if timing_case(checker, entry[0])]
+    if "hop_backlog" in checker.setup["checks"]:
+        results.expect("stim", case, "no frame at hop 32 started with all %d channels carried and behind, the "
+                       "backlog was not reached" % checker.build.channel_count)
+    else:
+        results.expect("stim", case, "no frame at hop 32 in a ramp step with %d refused records and %d or more "
+                       "periods caught up in its first step, the worst frame was not reached" % (
+                           model.max_records(32, checker.build.spacing_min), WORST_FIRST_STEP))
+
+    for name, group in (("every frame", measured), ("the case", case)):
+        if not group:
+            continue
+        first = max(group, key=lambda entry: entry[1]["first"])
+        last = max(group, key=lambda entry: entry[1]["terminator"])
+        early = max(group, key=lambda entry: max(entry[1]["early"]))
+        paced = [interval for entry in group for interval in entry[1]["paced"]]
+        paced_text = "%d cycles after a presence bit" % max(paced) if paced else "none, no record was kept"
+        results.figure("record timing, %s: %d frames, first record %d cycles after the take (slot %d, first step "
+                       "%d catch-up cycles, %d pulses caught up), terminator %d cycles after the take (slot %d, %d "
+                       "records), up to the first kept record %d cycles after the take, next kept record or "
+                       "terminator %s" % (
+                           name, len(group), first[1]["first"], first[0]["slot"], (first[0]["steps"] or [0])[0],
+                           first[0]["skips"], last[1]["terminator"], last[0]["slot"], len(last[0]["records"]),
+                           max(early[1]["early"]), paced_text))
+
+    first_bound, early_bound, paced_bound = RECORD_TIMING_BOUND[checker.build_name]
+    late = []
+    for frame, timing in measured:
+        slot = frame["slot"]
+        if timing["first"] > first_bound:
+            late.append((slot, "first record %d cycles after the take, bound %d" % (timing["first"], first_bound)))
+        if max(timing["early"]) > early_bound:
+            late.append((slot, "a record up to the first kept one %d cycles after the take, bound %d" % (
+                max(timing["early"]), early_bound)))
+        if max(timing["paced"], default=0) > paced_bound:
+            late.append((slot, "a kept record or the terminator %d cycles after the presence bit before it, "
+                         "bound %d" % (max(timing["paced"]), paced_bound)))
+        expected = expected_handoffs(frame)
+        seen = timing["early"]
+        if expected is not None and seen != expected[:len(seen)]:
+            late.append((slot, "handoffs %s cycles after the take, the record path of the specification gives "
+                         "%s" % (seen[:6], expected[:min(len(seen), 6)])))
+    for slot, text in late[:REPORT_LIMIT]:
+        results.fail("stim", "frame of the slot at %d: %s" % (slot, text))
+    results.expect("stim", len(late) <= REPORT_LIMIT, "%d more record timing failures" % (len(late) - REPORT_LIMIT))
+
+
+def parse_trace_port(path, name):
+    """Levels of one traced port as (edge, value) at every change."""
+    changes = []
+    key = name + "="
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            for part in parts[1:]:
+                if part.startswith(key):
+                    changes.append((int(parts[0]), int(part[len(key):], 16)))
+    return changes
+
+
+def check_clear_ramp(checker, results):
+    marks = marks_of(checker)
+    clear = marks["clear"]
+    violations = [c for c, tag, _ in checker.events if tag == "VIOLATION"]
+    results.expect("stim", violations and violations[0] > marks["violation"],
+                   "no checker violation after the width of 1")
+    results.expect("stim", violations and violations[-1] < marks["clear"], "checker violation after the clear")
+    frames = [f for f in checker.stim_frames if f["take"] < clear]
+    if not results.expect("stim", frames, "no frame taken before the clear"):
+        return
+    inside = frames[-1]
+    ceiling = inside["ceiling"]
+    handed = [(handoff[0], record) for handoff, record in zip(inside["handoffs"], inside["records"])]
+    after = [cycle for cycle, record in handed if cycle > clear and record[1]]
+    clamped = [cycle for cycle, record in handed if cycle > clear and record[1] and record[5] == ceiling]
+    results.figure("clear in a ramp: clear at slot + %d under a ceiling of %d, %d records handed over after it, "
+                   "%d of them at the ceiling" % (clear - inside["slot"], ceiling, len(after), len(clamped)))
+    results.expect("stim", ceiling < 255, "the clear fell in a frame taken with a ceiling of %d, not in a ramp" %
+                   ceiling)
+    results.expect("stim", clamped, "no record handed over after the clear is clamped to the ceiling of its frame")
+    later = [f for f in checker.stim_frames if f["take"] > clear]
+    if results.expect("stim", later, "no frame taken after the clear"):
+        results.expect("stim", later[0]["ceiling"] == 255 and any(r[5] > ceiling for r in later[0]["records"]),
+                       "the frame after the clear has no code above the old ceiling of %d" % ceiling)
+
+    # the trace shows at edge t the level driven in cycle t - 1
+    path = os.path.join(checker.folder, "trace.txt")
+    if not results.expect("testbench", os.path.exists(path), "no port trace"):
+        return
+    lockout = parse_trace_port(path, "lockout")
+    before = [value for edge, value in lockout if edge <= clear]
+    falls = [edge - 1 for edge, value in lockout if edge > clear and value == 0]
+    results.expect("stim", before and before[-1] == 1, "status_lockout_o low at the clear")
+    if results.expect("stim", falls, "status_lockout_o never falls after the clear"):
+        results.figure("clear in a ramp: status_lockout_o low from %d cycles after the clear write" % (
+            falls[0] - clear))
+        results.expect("stim", not after or falls[0] <= after[0], "status_lockout_o falls at %d, after the record "
+                       "handed over at %d" % (falls[0], after[0]))
 
 
 def check_irq(checker, results):
@@ -2254,12 +2409,16 @@ def main():
             check_irq(checker, results)
         if "backlog" in checks:
             check_backlog(checker, results)
+        if "record_timing" in checks:
+            check_record_timing(checker, results)
+        if "clear_ramp" in checks:
+            check_clear_ramp(checker, results)
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
-                 "backlog"}
+                 "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

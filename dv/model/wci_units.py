@@ -361,6 +361,14 @@ class Scheduler:
         self.dropped_id = None
         self.code_limit = [0] * 32
         self.violations = 0
+        self.pending_violations = 0
+        self.skips = 0
+        self.skips_since_record = 0
+        self.carried_in = 0
+        self.frame_ceiling = 255
+        self.steps = []
+        self.ramp_step = False
+        self.active = False
 
     def rebuild(self, limits, width):
         self.code_limit = [255 if width == 0 else min(255, limit // width) for limit in limits] + [0] * 32
@@ -384,17 +392,28 @@ class Scheduler:
         self.ceiling = 255
         self.j = 0
 
+    def violation(self):
+        # the state moves when the refused record leaves the FIFO, which the caller times
+        self.pending_violations -= 1
+        if self.state == "normal":
+            self.state = "ramp"
+            self.j = 0
+
     def slot(self, window, take, drop, frame_id, cfg, period, n_ticks, limits, ramp_frames):
         """One slot; returns the records handed to the link for a take (terminator included)."""
         spacing = max(cfg["spacing"], self.spacing_min)
+        self.ramp_step = False
         if self.state == "ramp":
             self.j += 1
             if self.j >= ramp_frames:
                 self.state = "locked"
             else:
                 self.ceiling = (255 * (ramp_frames - self.j)) // ramp_frames
+                self.ramp_step = True
         empty = (not cfg["enable"]) or self.state == "locked" or n_ticks + window < model.HOLDOFF_TICKS
         active = take and not empty
+        self.active = active
+        self.carried_in = sum(self.carried) if active else 0
         for c in range(self.channels):
             self.due[c] -= 16 * window
             if self.due[c] < 0 and not (self.carried[c] and active):
@@ -409,17 +428,19 @@ class Scheduler:
         if drop:
             self.ready = False
             self.dropped_id = frame_id
+        self.skips = 0
+        self.steps = []
         if not take:
             return None
         self.ready = False
+        self.frame_ceiling = self.ceiling
         records = []
-        self.free_codes = []
         if active:
-            records = self._interleave(window, cfg, max(period, 16 * spacing), spacing, limits)
-        self.free_codes.append(0)
+            records = self._interleave(window, cfg, max(period, 16 * spacing), spacing)
+        records = [self._check(record, window, cfg, spacing, limits) for record in records]
         return records + [(1, 0, 0, 0, 0, 0, 0)]
 
-    def _interleave(self, window, cfg, period, spacing, limits):
+    def _interleave(self, window, cfg, period, spacing):
         width = cfg["width"]
         gap = cfg["gap"]
         length = 2 * width + gap
@@ -427,47 +448,50 @@ class Scheduler:
         selected = sorted(self.selection)
         if not selected:
             return records
-        guard = 0
         while True:
-            guard += 1
-            if guard > 100000:
-                raise RuntimeError("scheduler model does not terminate")
+            earliest = 0
+            if self.prev is not None:
+                earliest = max(self.prev[1] + cfg["min_gap"], self.prev[0] + spacing, 0)
+
+            # catch-up, with the periods of the channel furthest behind kept per step
+            furthest = 0
+            for c in selected:
+                channel_period = 16 * window if self.selection[c][2] else period
+                if 16 * earliest >= self.due[c] + channel_period:
+                    skipped = (16 * earliest - self.due[c]) // channel_period
+                    self.due[c] += skipped * channel_period
+                    furthest = max(furthest, skipped)
+                    self.skips_since_record += skipped
+            self.steps.append(furthest)
+
             channel = min(selected, key=lambda c: (self.due[c], c))
             electrode, code, zc_valid, _ = self.selection[channel]
-            channel_period = 16 * window if zc_valid else period
-            start = self.due[channel] >> 4
-            if self.prev is not None:
-                start = max(start, self.prev[1] + cfg["min_gap"], self.prev[0] + spacing)
-            start = max(start, 0)
-            if 16 * start >= self.due[channel] + channel_period:
-                self.due[channel] += channel_period
-                continue
+            start = max(self.due[channel] >> 4, earliest)
             if start >= window:
                 break
-            clamped = min(code, self.code_limit[electrode], self.ceiling)
-            # code without the ceiling, for records computed after a clear of the lockout
-            self.free_codes.append(min(code, self.code_limit[electrode]))
+            if not records:
+                self.skips = self.skips_since_record
+            self.skips_since_record = 0
             self.prev = (start, start + length)
-            self.due[channel] += channel_period
-            records.append(self._check((0, 1, electrode, width, gap, clamped, start), window, cfg, spacing,
-                                       limits, length))
+            self.due[channel] += 16 * window if zc_valid else period
+            code = min(code, self.code_limit[electrode], self.frame_ceiling)
+            records.append((0, 1, electrode, width, gap, code, start))
         for c in selected:
             if self.due[c] < 16 * window:
                 self.carried[c] = 1
         return records
 
-    def _check(self, record, window, cfg, spacing, limits, length):
+    def _check(self, record, window, cfg, spacing, limits):
         _, _, electrode, width, gap, code, offset = record
-        bad = offset >= window or width < 2 or gap < 1 or code * width > limits[electrode]
+        limit = limits[electrode] if electrode < len(limits) else 0
+        bad = offset >= window or width < 2 or gap < 1 or code * width > limit
         if self.check_prev is not None:
             bad |= offset < self.check_prev[1] + cfg["min_gap"] or offset < self.check_prev[0] + spacing
         if bad:
             self.violations += 1
-            if self.state == "normal":
-                self.state = "ramp"
-                self.j = 0
+            self.pending_violations += 1
             return (0, 0, 0, 0, 0, 0, 0)
-        self.check_prev = (offset, offset + length)
+        self.check_prev = (offset, offset + 2 * width + gap)
         return record
 
 

@@ -41,6 +41,9 @@ TOP_LIST := \
 	small-hop32:small:6000000 \
 	zc:large:6000000 \
 	stim-backlog:large:6000000 \
+	stim-worst-frame:large:1050000 \
+	stim-hop-change:large:920000 \
+	stim-clear-ramp:large:1200000 \
 	telemetry:large:5000000 \
 	irq-image-error:large:1500000 \
 	irq-fft-overflow:small:1500000 \

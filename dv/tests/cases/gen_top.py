@@ -441,6 +441,92 @@ def t_stim_backlog(test):
     test.setup["checks"] += ["chain", "no_drop", "records", "no_violation", "backlog"]
 
 
+def pulse_shape(test, width, gap, min_gap):
+    test.field("stim", "width", width)
+    test.field("stim", "gap", gap)
+    test.field("stim", "min_gap", min_gap)
+
+
+def backlog_setup(test, width, gap, min_gap, period, wait_ms=10):
+    # the charge limits are set for these pulses, which the later ones meet too
+    standard_setup(test, hop=4, all_channel=True, width=width, gap=gap, min_gap=min_gap, spacing=63)
+    test.field("map", "base_level", 0)
+    test.field("stim", "period", sum(period << (16 * s) for s in range(8)))
+    for block in ("map", "stim"):
+        test.flush(block)
+    test.commit()
+    test.audio(concat(silence(0.002), speech_mix(test, wait_ms / 1000 + 0.003, 0.3)))
+    test.wait_ms(wait_ms)
+
+
+def commit_hop32(test):
+    test.mark("hop32")
+    test.field("ctl", "hop", 32)
+    test.flush("stim")
+    test.flush("ctl")
+    test.commit()
+    test.cmd("wait_tick boundary 1")
+    test.cmd("wait_tick slot 1")
+    test.wait_ms(3)
+
+
+def t_stim_worst_frame(test):
+    # Every channel is due once per 4,096 ticks and one wide pulse takes about 1.7 windows at hop 4, so
+    # the windows end with most channels carried up to a period behind. How far the furthest one lags
+    # repeats every 8 windows, and 11 ms puts the change near the top of that cycle.
+    backlog_setup(test, 255, 63, 255, 0xFFFF, wait_ms=11)
+    test.mark("violation")
+    test.field("stim", "gap", 0)
+    test.field("stim", "ramp_frames", 12)
+    test.flush("stim")
+    test.commit()
+    test.cmd("wait_tick boundary 1")
+    test.wait_ms(0.75)
+
+    # hop 32 at the budget spacing with every pulse refused, so wci_link takes each record on offer
+    pulse_shape(test, 1, 1, 0)
+    test.field("stim", "period", 0)
+    commit_hop32(test)
+    test.setup["checks"] += ["chain", "no_drop", "records", "record_timing", "worst_frame"]
+
+
+def t_stim_hop_change(test):
+    # Every channel is due once per budget spacing and the pulses are placed every 100 ticks from the
+    # window start, so each window at hop 4 ends at exactly 500 ticks with all 22 channels carried.
+    backlog_setup(test, 24, 4, 48, 0)
+    commit_hop32(test)
+    test.setup["checks"] += ["chain", "no_drop", "records", "no_violation", "record_timing", "hop_backlog"]
+
+
+def t_stim_clear_ramp(test):
+    # every channel due once per budget spacing fills the window, so records reach the link all frame long
+    standard_setup(test, hop=8, select=8)
+    test.field("stim", "period", 0)
+    test.field("stim", "ramp_frames", 8)
+    test.flush("stim")
+    test.commit()
+    test.audio(concat(silence(0.002), speech_mix(test, 0.022, 0.4)))
+    test.wait_ms(12)
+    test.mark("violation")
+    test.field("stim", "width", 1)
+    test.flush("stim")
+    test.commit()
+    test.cmd("wait_tick boundary 1")
+    test.cmd("wait_tick slot 1")
+    test.cmd("wait 1000")
+    test.mark("repair")
+    test.field("stim", "width", 24)
+    test.flush("stim")
+    test.commit()
+    # the fourth slot after the repair carries the frame under a ceiling of 127
+    test.cmd("wait_tick slot 4")
+    test.cmd("wait 8000")
+    test.mark("clear")
+    test.write(regs.ADDR["CLEAR"], regs.CLEAR_LOCKOUT)
+    test.wait_ms(3)
+    test.setup["checks"] += ["chain", "no_drop", "records", "clear_ramp"]
+
+
 def telemetry_reads(test):
     for name in ("FAULT", "COMPLIANCE", "STATUS", "TELEMETRY", "IRQ_STATUS"):
         test.cmd("readlog %04x" % regs.ADDR[name])
@@ -775,6 +861,9 @@ TESTS = {
     "small-hop32": (t_small_hop32, 31),
     "zc": (t_zc, 32),
     "stim-backlog": (t_stim_backlog, 38),
+    "stim-worst-frame": (t_stim_worst_frame, 39),
+    "stim-hop-change": (t_stim_hop_change, 40),
+    "stim-clear-ramp": (t_stim_clear_ramp, 44),
     "telemetry": (t_telemetry, 33),
     "irq-image-error": (t_irq_image_error, 35),
     "irq-fft-overflow": (t_irq_overflow, 36),
