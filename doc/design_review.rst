@@ -3,9 +3,9 @@ Design review
 
 The architecture was reviewed before design work by reviewers who had only the requirements and the
 plan. They worked concrete cases through it and reported the faults they could show. A second review of
-the plan added five cases. Every case below held for the plan as it was then, and the plan and the
-specification were changed as stated. The last column names the test or run that covers the case, or
-says that none exists yet.
+the plan added five cases, and a later review of the wci_stim record path four more. Every case below
+held for the plan as it was then, and the plan and the specification were changed as stated. The last
+column names the test or run that covers the case, or says that none exists yet.
 
 .. list-table::
    :header-rows: 1
@@ -103,3 +103,55 @@ says that none exists yet.
        and the data stability window is specified.
      - ``test-ctl`` (synchronizer and edge detection), the top-level back-telemetry source drives the
        strobe with drifting phase
+
+Record path of wci_stim
+=======================
+
+The first release lost records in legal settings, because wci_stim computed one record in 15 to 18
+cycles, only when wci_link pulled it, and skipped missed pulses one at a time. The plan was changed to
+catch missed pulses up for every selected channel at once and to run the record path ahead of wci_link
+into a record FIFO, with the checker after it. One reviewer who had the requirements, the plan and the
+unit specifications worked cases through that change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At hop 32 with spacing 63, period 0, width 255, gap 63 and minimum gap 255 on 22 channels, every
+       pick needs 13 to 14 catch-up steps, so a record cannot leave every 4 cycles. A hop change from 4
+       to 32 leaves carried channels about 3,500 ticks behind. A bound of 64 records of 4 cycles proves
+       nothing, and 64 records of the longest pulse cannot occur.
+     - medium
+     - A pick costs 3 cycles plus its catch-up cycles. The specification derives the worst case of a
+       frame over the legal settings, with the largest backlog the window rules leave, against the 990
+       cycles before the first presence bit and the 1,279 cycles between presence bits (Pulse
+       scheduling (wci_stim), section Record timing).
+     - ``test-top-stim-worst-frame`` (first record 138 cycles after the take, terminator 394, against
+       145 and 464), ``test-top-stim-hop-change``, ``test-top-stim-backlog``,
+       ``test-top-rand-large-6``
+   * - With records computed ahead, a clear_lockout or a violation in mid-frame changed the codes of the
+       records not yet clamped, depending on the depth of the pipeline and the FIFO.
+     - medium
+     - The clamp reads the ceiling once per frame, when the interleaver starts, and holds it for the
+       frame.
+     - ``test-top-stim-clear-ramp``, ``test-stim`` (clear_ramp)
+   * - With the checker ahead of the FIFO, a FIFO pointer fault sends a record twice, the pulses overlap,
+       and the checker saw the record once.
+     - medium
+     - The checker takes every record from the FIFO with its own previous-pulse state and multiplier,
+       and its verdict register drives ``pulse_o``.
+     - The planted FIFO fault of Mutation testing (section Planted fault), which repeats a record on
+       its way to the checker
+   * - Catching every channel up at every step gives the same records within a frame but other timers
+       at its end. At hop 4, spacing 63, period 0, width 200, gap 20 and minimum gap 100, channel 9 is
+       left at 76 ticks by the old rule and advanced to 517 by the new one. After a dropped frame and a
+       frame with channel 9 alone, the old rule sends a record at offset 76 and the new rule none.
+     - low
+     - The catch-up of every selected channel at every step, the last included, is the normative rule,
+       and the reference model follows it.
+     - ``test-stim`` (review). The figures hold in the large build. In the small build, with its
+       spacing of 125, channel 9 is caught up to 451 ticks, stays carried, and both rules send offset 76

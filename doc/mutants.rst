@@ -113,6 +113,14 @@ was neither committed nor run, fell on two lines that fed only assertions. Those
 into the simulation-only block beside the assertions they feed, where the other units keep theirs,
 and the committed rows were drawn on that version.
 
+Row m18 of wci_stim left the table when the record path of wci_stim was rebuilt, because its line is
+gone. A fourth draw, ``draw.py --units stim --rows 1`` on the rebuilt RTL, took one datapath row (m33),
+so the table again holds 30 rows with 15 control rows. The draw was first printed with ``--dry-run``,
+which gave the same row, and the row was committed before it was run. The old text of m17 appears twice
+in the rebuilt checker, so the run could not place the row by its text. Its line number was set to 154,
+where the same statement moves the checker's previous pulse back at a window, as on the line it was
+drawn from.
+
 All 30 rows build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
 clone, 27 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
 survived as a known issue. The run took 541 s of wall time with six jobs.
@@ -227,17 +235,10 @@ survived as a known issue. The run took 541 s of wall time with six jobs.
      - killed
    * - m17
      - stim
-     - ``wci_stim_checker.sv:117``
+     - ``wci_stim_checker.sv:154``
      - control
      - ``if (window_i) begin``
      - ``if (!(window_i)) begin``
-     - killed
-   * - m18
-     - stim
-     - ``wci_stim.sv:414``
-     - datapath
-     - ``if (check_result) begin``
-     - ``if (!(check_result)) begin``
      - killed
    * - m19
      - stim
@@ -338,6 +339,13 @@ survived as a known issue. The run took 541 s of wall time with six jobs.
      - ``for (int entry = 0; entry < RingDepth; entry++) begin``
      - ``for (int entry = 0; entry <= RingDepth; entry++) begin``
      - survived, equivalent, known issue
+   * - m33
+     - stim
+     - ``wci_stim.sv:41``
+     - datapath
+     - ``assign spacing = cfg_i.spacing < 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg_i.spacing;``
+     - ``assign spacing = cfg_i.spacing <= 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg_i.spacing;``
+     - survived, equivalent, known issue
 
 Row m16 survived its first run because no test looked at ``status_o.stimulating``. The wci_stim
 testbench now writes ``status_o.stimulating`` and ``status_o.lockout`` near the end of every frame,
@@ -356,8 +364,33 @@ same way as the proof of m29. The two waivers allowed are taken by m05 and m29, 
 waived. It stays in the table as a survivor, listed as ``mutant-m32`` in ``dv/known_failures.txt``,
 and ``make mutants`` reports it as a known issue instead of failing.
 
+Row m33 makes the spacing clamp take the minimum also when the spacing equals the minimum, which
+gives the same value, so the mutant is equivalent. ``dv/mutants/m33.eqy`` proves with eqy that every
+output of the mutated wci_stim equals that of the original. Both waivers are taken, so m33 is listed as
+``mutant-m33`` in ``dv/known_failures.txt`` and reported as a known issue, as m32 is.
+
 Row m27 only changes the input of the assertion ``ack_without_request_a``, and it is killed by that
 assertion firing in the wci_ctl unit test.
+
+Planted fault
+=============
+
+One more deliberate test bug was written by hand, outside the drawn table, to show that the checker of
+wci_stim sees a record that the record FIFO repeats. It is applied to a copy of the repository in the
+same way as a row and is never part of the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Old text
+     - New text
+     - Effect
+   * - ``rtl/stim/wci_stim_fifo.sv``
+     - ``load[i] = used_q[i+1];``
+     - ``load[i] = 1'b0;``
+     - A pop with two records queued leaves the head in place, so the popped record is offered again
+       and the one behind it is lost. Only the record FIFO, with two entries, has such a pop.
 
 Waivers
 =======
