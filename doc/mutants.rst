@@ -392,6 +392,12 @@ same way as a row and is never part of the product.
      - A pop with two records queued leaves the head in place, so the popped record is offered again
        and the one behind it is lost. Only the record FIFO, with two entries, has such a pop.
 
+``make test-stim`` in the copy fails. In the first stimulating frame of the inphase case (large build)
+the first two records pass, and the checker replaces each of the seven repeated records that follow by
+a record without a pulse and raises ``violation_event`` for each. The repeats also cost the frame its
+terminator, so the frame was still open at the next boundary, where the testbench stopped. The
+top-level tests were not run on the copy.
+
 Waivers
 =======
 

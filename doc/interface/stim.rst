@@ -260,10 +260,10 @@ high (cycle 0). The record path has these stages:
      - 3, plus 1 for every catch-up cycle
    * - Code limit lookup and clamp, write to the record FIFO (2 entries)
      - 1
-   * - Checker: multiplier operands, product, verdict into the output
-       queue (3 entries), one record per cycle
+   * - Checker: multiplier operands, product, verdict into the register
+       that drives ``pulse_o``, a new record every 3 cycles
      - 3
-   * - Output queue head on ``pulse_o``
+   * - Record on ``pulse_o``
      - from the next cycle
 
 A catch-up cycle moves every selected channel that is behind S0 by one
@@ -273,7 +273,8 @@ record i of a frame (the terminator is record n, after n pulses) is handed
 over in cycle 9 + w + 3i + k_0 + ... + k_i, where k_j is the number of
 catch-up cycles of step j, and w is 16 when the slot started a ceiling
 computation (a ramp step) and 0 otherwise. The terminator of an empty frame
-is handed over in cycle 6. The FIFO and the output queue hold back the
+is handed over in cycle 6. A step costs at least 3 cycles, so the checker
+keeps up with the interleaver, and the FIFO and the checker hold back the
 interleaver only while wci_link holds a record it keeps.
 
 The catch-up of the first step is bounded by the backlog the window rules
@@ -312,10 +313,11 @@ wci_link takes nothing while its buffer holds a kept record, so the interval
 to the next kept record is counted from the cycle in which the presence bit
 of the held record is loaded. The next presence bit follows 1,280 cycles
 later, so the next kept record, or the terminator, must be taken within 1,279
-cycles. The interleaver has meanwhile filled the output queue and the FIFO
-and waits at the placement of a step. From the load the queued records drain
-at one per cycle, the waiting record is handed over at most 7 cycles later,
-and every later step costs its 3 + k_j cycles, at most 319 in all. The
+cycles. The interleaver has meanwhile filled the FIFO and waits at the
+placement of a step. From the load the two records of the FIFO pass the
+checker at one every 3 cycles, the waiting record is handed over at most 10
+cycles later, and every later step costs its 3 + k_j cycles, at most 319 in
+all. The
 bounds hold with the largest backlog, the ceiling of a ramp, and the longest
 frame with every pulse suppressed or skipped by wci_link except the kept
 one:
@@ -338,8 +340,8 @@ one:
      - 990
    * - Presence bit of a kept record to the next record that wci_link keeps,
        or to the terminator
-     - 326
-     - 167
+     - 329
+     - 170
      - 1,279
 
 Empty frames

@@ -1646,7 +1646,7 @@ def check_backlog(checker, results):
 # Record timing of the interface specification (section Record timing), in cycles: take to the first
 # record, take to every record up to the first that wci_link keeps, and presence bit of a kept record to
 # the next kept record or the terminator.
-RECORD_TIMING_BOUND = {"large": (145, 464, 326), "small": (85, 245, 167)}
+RECORD_TIMING_BOUND = {"large": (145, 464, 329), "small": (85, 245, 170)}
 
 # The first presence bit is loaded in the cycle 991 cycles after the take, and every later one 1,280
 # cycles after the one before.

@@ -37,7 +37,7 @@ localparam int unsigned STIM_GAP_MIN = 1;
 
 // record path queues
 localparam int unsigned STIM_RECORD_DEPTH = 2;
-localparam int unsigned STIM_OUTPUT_DEPTH = 3;
+localparam int unsigned STIM_OUTPUT_DEPTH = 1;
 
 typedef enum logic [2:0] {
   STIM_SCHED_IDLE  = 3'd0,

@@ -160,7 +160,7 @@ module wci_stim_checker
     end
   end
 
-  // output queue, its head drives pulse_o from flops
+  // output register on pulse_o, a one-entry queue
   logic output_valid;
   wci_pulse_rec_t output_head;
 

@@ -30,7 +30,7 @@ module wci_stim_fifo #(
   logic [DEPTH-1:0] kept;
 
   always_comb begin
-    kept = pop_i ? used_q >> 1 : used_q;
+    kept = pop_i ? DEPTH'({1'b0, used_q} >> 1) : used_q;
     used_d = kept;
     load = '0;
     entry_d = entry_q;
@@ -75,7 +75,7 @@ module wci_stim_fifo #(
   `WCI_ASSERT_NEVER(pop_when_empty_a, pop_i && !valid_o, clk_i, rst_ni)
   `WCI_ASSERT(count_step_a, 1'b1 |=> {1'b0, count_o} == {1'b0, $past(count_o)} + $past(push_i)
                             - $past(pop_i), clk_i, rst_ni)
-  `WCI_ASSERT(used_packed_a, ((used_q >> 1) & ~used_q) == '0, clk_i, rst_ni)
+  `WCI_ASSERT(used_packed_a, (({1'b0, used_q} >> 1) & ~{1'b0, used_q}) == '0, clk_i, rst_ni)
   `WCI_ASSERT_HANDSHAKE(head_held_a, valid_o, pop_i, data_o, clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(used_known_a, used_q, clk_i, rst_ni)
 
