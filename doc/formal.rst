@@ -51,12 +51,12 @@ not modelled, so a proof holds for every spacing that the rules allow, the real 
      - unbounded (k-induction, k = 4)
      - smtbmc yices, 72
    * - ``wci_stim``
-     - wci_stim with scheduler, checker and dividers
+     - wci_stim with scheduler, record FIFO, checker and dividers
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 6)
      - smtbmc yices, 12
    * - ``wci_stim_checker``
-     - wci_stim_checker
+     - wci_stim_checker with its output register
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 4)
      - smtbmc yices, 24
@@ -67,7 +67,8 @@ not modelled, so a proof holds for every spacing that the rules allow, the real 
      - smtbmc yices, 40
 
 The abc pdr engine was also run on the link, checker and arbiter wrappers and did not converge within
-several minutes, because the shadow comparisons are arithmetic. It is not used.
+several minutes, because the shadow comparisons are arithmetic. It is not used, and it was not run
+again on the checker wrapper of the rebuilt record path.
 
 Forward link (wci_link)
 =======================
@@ -114,11 +115,15 @@ frame ends before the next slot is assumed from the frame length rule of the spe
 Pulse output (wci_stim)
 =======================
 
-The properties hold for every record on ``pulse_o`` with valid = 1 and present = 1, so for every record
-that is handed over. The shadow keeps the previous present record handed over (start and end = start +
-2 x width + gap), moves it back by P = 125 x ``tick_i.hop`` at every slot, and drops it once it ended
-more than 255 ticks before the epoch, because no start at or after the epoch can then break either rule
-against it.
+The proof runs the whole unit: the scheduler, the lookup and clamp stages, the record FIFO, the checker
+and the limit and ceiling dividers. The properties are asserted on the output register of the checker,
+whose single entry (``STIM_OUTPUT_DEPTH`` = 1) drives ``pulse_o``. They hold for every record there with
+present = 1 in every cycle it is offered, and therefore for every present record handed over. The
+shadow keeps the previous present record handed over (start and end = start + 2 x width + gap), moves
+it back by P = 125 x ``tick_i.hop`` at every slot, and drops it once it ended more than 255 ticks
+before the epoch, because no start at or after the epoch can then break either rule against it. The
+wrapper is written for any output depth and judges each queued record against the present record
+ahead of it, which at depth 1 is always the shadow record.
 
 .. list-table::
    :header-rows: 1
@@ -137,36 +142,70 @@ against it.
    * - Budget
      - offset >= previous start + S, with S = max(spacing, SPACING_MIN_TICKS)
 
+The rules use the committed min_gap and spacing of the current cycle. The helper invariants match the
+frame flag of the unit to the take and the terminator handed over, and keep the scheduler, the clamp
+stage, the record FIFO, the two check stages and the output register empty outside an open frame and
+behind a terminator. They also match the window length and the previous pulse held by the checker to
+the shadow.
+
 Assumptions:
 
-* ``link_req_i`` is made as wci_link makes it: take in the cycle after a slot with ``slot_frame`` when
-  ``frame_o.ready`` is high and ``frame_o.frame_id`` equals ``tick_i.frame_id``, otherwise drop.
+* ``slot_frame`` is high only with ``slot``. ``link_req_i`` is made as wci_link makes it: take in the
+  cycle after a slot with ``slot_frame`` when ``frame_o.ready`` is high and ``frame_o.frame_id``
+  equals ``tick_i.frame_id``, otherwise drop.
 * A taken frame is handed over completely, up to its record with last = 1, before the next slot and the
-  next commit. No slot comes in the cycle of a take.
-* ``tick_i.hop`` is in 4..32. ``cfg_i`` changes only in a commit cycle. ``map_i`` and ``cfg_req_i`` hold
-  their payload until they are accepted.
-* ``strategy_i``, ``command_i``, ``electrode_fault_i``, ``pulse_ready_i`` and ``link_bit`` are free.
+  next commit. Neither a slot nor a commit comes in the cycle of a take, and a slot is never a commit
+  cycle.
+* ``tick_i.hop`` is in 4..32 in every cycle. ``cfg_i`` changes only in a commit cycle. ``map_i`` and
+  ``cfg_req_i`` hold their payload until they are accepted.
+* ``strategy_i``, ``command_i``, ``electrode_fault_i``, ``pulse_ready_i``, ``link_bit`` and
+  ``frame_id`` are otherwise free, as are the contents of ``map_i``, ``cfg_req_i`` and ``cfg_i``.
+
+The cover reaches the handover of the terminator of an empty frame at step 10.
 
 Left out: the charge limit is read from the active table of the unit and not from a shadow of the
-configuration bus. The scheduler is not checked, so the proof holds for any record it produces. The
-8,700-tick hold-off puts every non-empty frame beyond any bounded depth, so the cover reaches only an
-empty frame, and the reachability of a passing record is shown by the checker proof below. The
-induction is not affected by the hold-off.
+configuration bus. The records of the scheduler and the clamp stage are not checked against the rules,
+so the proof holds for any record they produce. The ramp-down, the lockout and ``status_o`` are not
+checked. The proof shows that no record that breaks a rule is handed over as present, not that a
+passing record is kept. The 8,700-tick hold-off puts every non-empty frame beyond any bounded depth, so
+the cover reaches only an empty frame, and the reachability of a passing record is shown by the checker
+proof below. The induction is not affected by the hold-off.
 
 Checker (wci_stim_checker)
 ==========================
 
-This proof isolates the checker. Records and limits are free inputs, so it shows that the checker
-stops a violating record whatever the scheduler emits. The five properties of the wci_stim proof are
-asserted for the record presented with ``check_i`` whenever ``result_o`` and ``pass_o`` are high, with
-the shadow updated at every passed record. The covers reach a passed record with a previous pulse from
-an earlier window (step 11) and a rejected record that meets the timing rules (step 9).
+This proof isolates wci_stim_checker with its multiplier and output register. Records, limits,
+spacing and min_gap are free inputs, so it shows that the checker stops a violating record whatever the
+record FIFO offers. The wrapper raises ``window_i`` in the cycle after ``slot_i`` as wci_stim does, and
+gives the checker the limit of the offered record's electrode from a free limit table, with 0 at or
+above the electrode count. The five properties of the wci_stim proof are asserted on the output
+register against the same shadow, which is updated at every present record handed over. The spacing
+input is used as given, without the ``SPACING_MIN_TICKS`` floor that wci_stim applies ahead of the
+checker, so the budget rule is offset >= previous start + spacing.
 
-Assumptions: ``check_i`` comes at most once every three cycles, never in a slot or window cycle and
-only after the first window, and no slot or commit comes while a check is in flight. Spacing, min_gap
-and the limit table change only in commit cycles. ``tick_i.hop`` is in 4..32 at a slot.
+The helper invariants keep the multiplier in step with the two check stages and the output register
+empty in the window cycle, and match the window length and the previous pulse held by the checker to
+the shadow.
 
-Left out: the ramp-down and lockout, and the output stage of wci_stim, which the wci_stim proof covers.
+Assumptions:
+
+* ``hop_i`` is in 4..32 at a slot. Spacing, min_gap and the limit table change only in commit cycles.
+* No slot or commit comes while a record is offered, in the two check stages or held in the output
+  register.
+* A record is offered only after the first window cycle and never in a window cycle. An offered record
+  is held unchanged until it is accepted.
+* The checker accepts a record in any cycle in which its output register will have room, and the
+  timing of offers, ``pulse_ready_i``, ``clear_i``, ``ramp_frames_i`` and the record contents are
+  otherwise free.
+
+The covers reach a present record with a nonzero code handed over with a previous pulse from an
+earlier window (step 13), and a record that is rejected by the charge check alone, inside the window,
+biphasic and meeting both timing rules against a previous pulse (step 9).
+
+Left out: the ramp-down, the lockout, the ceiling divider and ``violation_o``. The record FIFO of
+wci_stim is replaced by the free record inputs, and its limit lookup by the one in the wrapper. As in
+the wci_stim proof, a passing record that is suppressed would not make the proof fail, and the first
+cover shows that one is sent.
 
 Strategy arbiter (wci_arb)
 ==========================
@@ -246,10 +285,16 @@ is undecided or runs past its 480 s limit. Results and traces go to ``$(BUILD_DI
 is also a target of its own (``make formal-wci_link``), so ``make -j`` runs them in parallel.
 
 Each proof was checked for vacuity with a fault put into a copy of the RTL, and every fault made its
-proof fail. The link and arbiter faults give a counterexample in the base case. The stim faults fail
-the induction step, because a record that could break a rule comes later than the base case reaches.
-A 16-step bounded check of the checker wrapper finds the checker faults at steps 9 (spacing) and 6
-(charge), and the wci_stim faults cannot be reached by a bounded check because of the hold-off.
+proof fail. The link and arbiter faults give a counterexample in the base case. The three stim faults
+were put into ``rtl/stim/wci_stim_checker.sv`` of the rebuilt record path, one at a time, and each was
+run against both stim proofs. All six ``prove`` tasks passed the base case and failed the induction
+step at its full depth, with the failing assertion in the last step of the induction trace (step 6 for
+wci_stim, step 4 for wci_stim_checker). A record that could break a rule comes later than the base
+case reaches. A 16-step bounded check of the checker wrapper (smtbmc bitwuzla, run from a copy of
+``wci_stim_checker.sby`` in mode bmc) finds the budget fault at step 10 and the other two faults at step
+7, and passes on the unmodified RTL, so the checker faults are reachable from reset. The wci_stim faults
+cannot be reached by a bounded check because of the hold-off, so for that proof they are shown only by
+the failed induction step.
 
 .. list-table::
    :header-rows: 1
@@ -264,14 +309,45 @@ A 16-step bounded check of the checker wrapper finds the checker faults at steps
      - The budget spacing check is removed from the checker
    * - ``wci_stim``, ``wci_stim_checker``
      - The charge check allows one unit above the limit
-   * - ``wci_stim``
+   * - ``wci_stim``, ``wci_stim_checker``
      - A record that fails the check is sent unchanged
    * - ``wci_arb``
      - A tree switch is decided without a token
    * - ``wci_arb``
      - The dwell compare allows one frame less
 
-Last run, with ``make formal`` run serially on the small build:
+The stim faults change one line of ``rtl/stim/wci_stim_checker.sv`` each. The failing assertions are
+those of the induction step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Old line
+     - New line
+     - ``wci_stim``
+     - ``wci_stim_checker``
+   * - Budget spacing check removed (line 136)
+     - ``) || (prev_valid_q && (verdict_offset < after_end || verdict_offset < after_start)));``
+     - ``) || (prev_valid_q && (verdict_offset < after_end)));``
+     - fails, budget
+     - fails, budget (bounded check at step 10)
+   * - Charge check one unit above the limit (line 135, the right operand of ``charge >``)
+     - ``{2'b0, stage_limit_q[1]}``
+     - ``{2'b0, stage_limit_q[1]} + 18'd1``
+     - fails, charge
+     - fails, charge (bounded check at step 7)
+   * - Failed record sent unchanged (line 174)
+     - ``.data_i (violation ? Suppressed : stage_record_q[1]),``
+     - ``.data_i (stage_record_q[1]),``
+     - fails, window and two helpers on the shadow record
+     - fails, window and biphasic (bounded check at step 7, biphasic and a helper on the previous
+       pulse)
+
+Last run on the small build. The ``wci_link`` and ``wci_arb`` rows are from ``make formal`` run
+serially. The stim rows are from a later serial run of ``make formal-wci_stim formal-wci_stim_checker``
+on the rebuilt record path, on a machine loaded by other builds (load average about 9 on 8 cores, with
+one fault run of the vacuity check alongside). Within each target the two tasks ran in parallel.
 
 .. list-table::
    :header-rows: 1
@@ -283,8 +359,8 @@ Last run, with ``make formal`` run serially on the small build:
      - pass, 5 s
      - pass, 42 s
    * - ``wci_stim``
-     - pass, 37 s
-     - pass, 4 s
+     - pass, 30 s
+     - pass, 3 s
    * - ``wci_stim_checker``
      - pass, 18 s
      - pass, 1 s
@@ -292,4 +368,5 @@ Last run, with ``make formal`` run serially on the small build:
      - pass, 5 s
      - pass, 4 s
 
-The whole target took 105 s of wall time, and about 40 s with ``make -j4 formal``.
+The two stim targets took 49 s of wall time together. The whole ``make formal`` target took 105 s of
+wall time, and about 40 s with ``make -j4 formal``, in the earlier run with the old record path.
