@@ -222,8 +222,8 @@ the code
    code = min(code_c, K[e_c], ceiling_f)
 
 where ceiling_f is the ceiling of the frame, read once when the interleaver
-starts (see Checker and lockout) and held for the whole frame. An electrode number at or above the electrode count has K = 0
-and a charge limit of 0.
+starts (see Checker and lockout) and held for the whole frame. An electrode
+number at or above the electrode count has K = 0 and a charge limit of 0.
 
 After the last pulse record the frame is closed by one terminator record with
 present = 0, last = 1 and every other field 0.
