@@ -94,8 +94,8 @@ Lines starting with ``#`` are comments.
        listed states
    * - ``rtl/pdm/wci_pdm.sv:128``
      - Default item of the schedule case, as above with seven states
-   * - ``rtl/stim/wci_stim.sv:427``
-     - Default item of the output case, as above with five states
+   * - ``rtl/stim/wci_stim_sched.sv:283``
+     - Default item of the step case, as above with five states
 
 The simulation-only blocks under ```ifndef SYNTHESIS`` are not excluded, because every one of their
 lines is reached. The entries of the gain table are not excluded either. They are reachable for other
@@ -138,8 +138,10 @@ Results
 =======
 
 The figures below come from ``make coverage`` after a complete ``make test`` in a clean clone, in which
-55 of 57 tests passed (12 unit tests, 38 of 40 top-level tests and 5 gates-open comparisons). The two
-known failures, rand-large-6 and stim-backlog, are left out of the merge, which read 75 data files.
+all 60 tests passed (12 unit tests, 43 top-level tests and 5 gates-open comparisons). The merge read 94
+data files. The first ``make coverage`` of that run failed, because the exclusion list still named the
+default item of a case that the rebuilt ``wci_stim`` no longer has. The figures are from a second run in
+the same clone after the list was corrected as below.
 
 .. list-table::
    :header-rows: 1
@@ -205,9 +207,9 @@ known failures, rand-large-6 and stim-backlog, are left out of the merge, which 
      - 84 / 84
      - 100.0%
    * - stim
-     - 374 / 376
-     - 99.5%
-     - 152 / 152
+     - 387 / 388
+     - 99.7%
+     - 168 / 168
      - 100.0%
    * - top
      - 5 / 5
@@ -220,9 +222,9 @@ known failures, rand-large-6 and stim-backlog, are left out of the merge, which 
      - 48 / 48
      - 100.0%
    * - All of ``rtl/``
-     - 3,103 / 3,121
-     - 99.4%
-     - 940 / 944
+     - 3,116 / 3,133
+     - 99.5%
+     - 956 / 960
      - 99.6%
 
 Eight lines were excluded. Both targets are met for the RTL as a whole and for every unit on its own.
@@ -263,9 +265,7 @@ The lines that were not reached:
    * - ``rtl/sel/wci_sel.sv``
      - 203
    * - ``rtl/stim/wci_stim_checker.sv``
-     - 190
-   * - ``rtl/stim/wci_stim_sched.sv``
-     - 255
+     - 249, the default item of the guard case
 
 Not measured
 ============

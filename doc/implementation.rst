@@ -217,7 +217,9 @@ Results
 =======
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
-above. All figures change with the RTL and are renewed by running the target again.
+above. All figures change with the RTL and are renewed by running the target again. The figures below
+were taken in a clone of the repository whose RTL and flow files equal those of the current tree, after
+the record path of ``wci_stim`` was rebuilt.
 
 Large build
 -----------
@@ -229,25 +231,25 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 145,858
+     - 160,891
      - ``make synth``
    * - Area, standard cells
-     - 2.61 mm²
+     - 2.73 mm²
      - ``make synth``
    * - Area, SRAM macros (2 x 256x48, 8 x 512x32)
      - 0.78 mm²
      - ``make synth``
    * - Flops
-     - 25,020
+     - 25,194
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
      - 551
      - ``make synth``
    * - Worst setup slack, slow corner
-     - +3.491 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
+     - +3.177 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
      - ``make synth``
    * - Worst register-to-register slack, slow corner
-     - +4.123 ns (FFT buffer SRAM to the frame overflow flag of ``wci_fft``)
+     - +3.895 ns (FFT buffer SRAM to the event flag of ``wci_fft``)
      - ``make synth``
    * - Total negative slack, slow corner
      - 0 ns
@@ -273,10 +275,10 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 149,824
+     - 156,951
      - ``make synth SYN_BUILD=small``
    * - Flops
-     - 32,454
+     - 32,629
      - ``make synth SYN_BUILD=small``
    * - Clock gates
      - 981
@@ -288,7 +290,7 @@ Small build
      - +3.854 ns (``pdm_data_i`` to a CIC integrator)
      - ``make synth SYN_BUILD=small``
    * - Worst register-to-register slack, slow corner
-     - +4.451 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
+     - +4.149 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
      - ``make synth SYN_BUILD=small``
 
 The small build has more flops than the large one, because its tree images are kept in flops.
@@ -351,9 +353,9 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - 5,276
      - 430,529
    * - ``wci_stim``
-     - 2,397
+     - 2,571
      - 0
-     - 283,426
+     - 412,866
    * - ``wci_link``
      - 742
      - 0
@@ -363,7 +365,7 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - 0
      - 
    * - total
-     - 25,020
+     - 25,194
      - 13,852
      -
 
@@ -373,10 +375,17 @@ Units alone
 Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, under the port budget given
 in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
 of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. Every row was taken on the current RTL. The rows of
-``wci_pdm``, ``wci_fe``, ``wci_map``, ``wci_env``, ``wci_stim``, ``wci_fft`` and ``wci_feat`` come from
+``wci_pdm``, ``wci_fe``, ``wci_map``, ``wci_env``, ``wci_fft`` and ``wci_feat`` come from
 ``make synth SYN_TOP=wci_<unit>``, and
-the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel`` and ``wci_link`` from ``syn/report.tcl``
-run on the synthesis step of their layouts, which is the same flow step. Alone, ``wci_feat`` has 950
+the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel``, ``wci_stim`` and ``wci_link`` from
+``syn/report.tcl`` run on the synthesis step of their layouts, which is the same flow step. The worst input
+path of ``wci_stim`` runs from ``strategy_i`` through the period of the active strategy and the catch-up
+compare of every channel to the first stage of the comparator tree.
+
+The record path of ``wci_stim`` made the unit larger. With a three-cycle step, a record FIFO and the checker
+after it, the unit has 29,614 cells against 17,707 for the record path that computed one record at a time.
+Each channel has its own compare and add for the catch-up, and in the synthesis of the whole block 8,696
+of the unit's 29,583 cells are buffers. How the growth splits between the two was not measured. Alone, ``wci_feat`` has 950
 flops, against 952 under Flops per unit in the synthesis of the whole block.
 
 .. list-table::
@@ -460,12 +469,12 @@ flops, against 952 under Flops per unit in the synthesis of the whole block.
      - 9.168
      - 4.732
    * - ``wci_stim``
-     - 17,707
-     - 2,397
-     - 7.955
-     - 3.539
-     - 8.914
-     - 4.999
+     - 29,614
+     - 2,571
+     - 7.846
+     - 2.447
+     - 9.013
+     - 4.837
    * - ``wci_link``
      - 3,288
      - 742
