@@ -490,16 +490,27 @@ The block is past 40,000 cells, so it is laid out unit by unit with ``make pnr``
 ``syn/config.mk`` and ``syn/constraint.sdc``. The paths between units are timed only by ``make synth``
 of the whole block.
 
-The layouts below were run with ``make pnr-unit SYN_TOP=wci_<unit>`` on copies of the repository, two
-to eleven at a time with two threads each, and each finished layout was checked with ``make pnr-report``.
-``wci_env``, ``wci_stim``, ``wci_fft`` and ``wci_feat`` were continued from the global routing of copies
-made before the last edits of other units. ``make synth SYN_TOP=wci_<unit>`` on the current RTL gives a
-netlist byte for byte equal to the one in each of those four layouts, so they hold for the current RTL.
-The other units ran in a copy whose ``rtl/`` folder and flow files (``syn/config.mk``,
-``syn/constraint.sdc``, ``syn/pdn.tcl`` and the floorplan scripts) equal those of the current tree.
-``wci_ctl``, ``wci_fe`` and ``wci_sel`` were stopped once in detailed routing and later continued from
-their global routing in the same copy, four at a time.
-The netlist of ``wci_fft`` is also the same in both builds.
+Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=small`` for the small
+build) and checked with ``make pnr-report``. Two sets of layouts pass.
+
+The first set was made with the platform's routing tracks, before ``syn/make_tracks.tcl`` was added, on
+copies of the repository, two to eleven at a time with two threads each. ``wci_fft`` was continued from
+the global routing of a copy made before the last edits of other units, and ``make synth
+SYN_TOP=wci_fft`` on the current RTL gives a netlist byte for byte equal to the one in its layout. The
+other units of this set ran in a copy whose ``rtl/`` folder held the RTL of the current tree apart from
+``wci_stim``. ``wci_ctl``, ``wci_fe`` and ``wci_sel`` were stopped once in detailed routing and later
+continued from their global routing in the same copy. These layouts were not repeated with the new
+tracks.
+
+The second set was made with ``syn/make_tracks.tcl``, three at a time with two threads each, in two
+copies. The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose
+``rtl/`` folder differs from the current tree only in the files of ``wci_stim`` (``rtl/stim``, its types
+in the package and its entries in ``rtl/wci_common.f``), which these units do not instantiate. The
+small-build units ran in a copy whose ``rtl/`` folder and flow files equal those of the current tree.
+No layout of the second set was stopped or continued.
+
+``make synth SYN_TOP=wci_fft`` writes the same netlist in both builds (byte for byte, with equal
+constraints), so the large-build layout of ``wci_fft`` serves the small build as well.
 
 Large build
 ~~~~~~~~~~~
@@ -555,12 +566,35 @@ Large build
      - +2.956 / +4.745
      - +0.463 / +0.191
      - pass
+   * - ``wci_env``
+     - 24,970
+     - 1,160,740
+     - +2.209 / +4.572
+     - +0.465 / +0.184
+     - pass
+   * - ``wci_feat``
+     - 15,720
+     - 636,620
+     - +2.297 / +5.243
+     - +0.470 / +0.194
+     - pass
+   * - ``wci_tree`` (8 SRAM macros)
+     - 11,055
+     - 2,384,510
+     - +0.317 / +4.963
+     - +0.368 / +0.152
+     - pass
+   * - ``wci_map``
+     - 21,149
+     - 1,303,460
+     - +2.934 / +4.885
+     - +0.455 / +0.187
+     - pass
+
+The rows from ``wci_env`` on belong to the second set.
 
 Small build
 ~~~~~~~~~~~
-
-The small-build layouts ran in the same copy as the large-build units above, with
-``make pnr-unit SYN_TOP=wci_<unit> SYN_BUILD=small``.
 
 .. list-table::
    :header-rows: 1
@@ -583,52 +617,36 @@ The small-build layouts ran in the same copy as the large-build units above, wit
      - +3.646 / +5.068
      - +0.378 / +0.150
      - pass
+   * - ``wci_pdm``
+     - 10,415
+     - 477,889
+     - +4.807 / +5.523
+     - +0.399 / +0.172
+     - pass
+   * - ``wci_fe``
+     - 7,937
+     - 324,006
+     - +1.215 / +5.675
+     - +0.379 / +0.175
+     - pass
+
+The rows from ``wci_pdm`` on belong to the second set.
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
-slack is 0 at both corners.
+slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
++0.03 ns after global routing in an earlier run with the platform's tracks.
 
-The other units were stopped before their layouts finished. Their figures are the flow's metrics after clock tree synthesis and global routing, with
-parasitics estimated from the global routes, worst over both corners. They are not sign-off figures,
-and none of these units has passed ``make pnr-report``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Instances
-     - Setup / hold slack after clock tree (ns)
-     - Setup / hold slack after global routing (ns)
-     - Stopped in
-   * - ``wci_env``
-     - 24,997
-     - +0.82 / +0.20
-     - +0.85 / +0.21
-     - detailed routing, 6,392 violations after three iterations
-   * - ``wci_stim``
-     - 18,798
-     - +2.13 / +0.20
-     - +1.32 / +0.20
-     - detailed routing, 6,939 violations after three iterations
-   * - ``wci_feat``
-     - 15,726
-     - +2.24 / +0.20
-     - +1.54 / +0.20
-     - detailed routing, 5,727 violations after three iterations
-   * - ``wci_tree``
-     - 11,147
-     - +0.36 / +0.20
-     - +0.03 / +0.21
-     - detailed routing. The router reached 0 violations and the antenna check found 5 nets, and the
-       run was stopped in the routing after diode insertion
-   * - ``wci_map``
-     - 20,341
-     - +2.51 / +0.20
-     - +2.50 / +0.20
-     - pin access of detailed routing
-
-The total negative slack was 0 at every stage of every unit. The setup slack of ``wci_tree`` after
-global routing (+0.03 ns) is the smallest, and its routed timing is not known. Clock tree synthesis
-added 2,095 hold buffers to ``wci_map``.
+The layouts of ``wci_stim`` in both builds were started on the rebuilt RTL and were still in detailed
+routing when these figures were taken, the large build in its second router iteration with about 14,000
+violations and the small build in its third with about 8,000. After global routing, with parasitics
+estimated from the global routes and the worst of both corners, the large build had +0.154 ns of setup
+and +0.206 ns of hold slack (26,769 instances) and the small build +0.291 ns and +0.207 ns (20,130
+instances). The worst setup path of the large build starts at ``strategy_i``, under the input delay of a
+unit laid out alone, and runs through the period of the active strategy and the catch-up compare of every
+channel to the scheduler state. The small-build ``wci_ctl`` was in detailed routing as well, and
+``wci_sel``, ``wci_feat``, ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build had not been
+started. A run that was cut short is continued from its last finished stage with the same ``make
+pnr-unit`` command in its work folder.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
 units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
@@ -799,7 +817,46 @@ pins and the macro grid, neither of which applies to a unit without macros. The 
 remove timing exceptions and change no geometry.
 
 Units with SRAM macros and the units of 10,000 or more instances were not part of this comparison. Their
-first layouts with ``syn/make_tracks.tcl`` are the check that the change holds for them.
+first layouts with ``syn/make_tracks.tcl`` are the check that the change holds for them. They still start
+the detailed router from thousands of violations (about 5,700 after the first iteration for ``wci_tree``
+and 14,400 for ``wci_map``), but every one of them that has finished converged within one run, three
+layouts at a time with two threads each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Detailed routing, elapsed
+     - Whole flow, elapsed
+   * - ``wci_tree`` (large, 8 SRAM macros)
+     - 11,055
+     - 30 min
+     - 36 min
+   * - ``wci_feat`` (large)
+     - 15,720
+     - 38 min
+     - 47 min
+   * - ``wci_env`` (large)
+     - 24,970
+     - 56 min
+     - 67 min
+   * - ``wci_map`` (large)
+     - 21,149
+     - 84 min
+     - 93 min
+   * - ``wci_pdm`` (small)
+     - 10,415
+     - 14 min
+     - 19 min
+   * - ``wci_fe`` (small)
+     - 7,937
+     - 15 min
+     - 19 min
+
+The rebuilt ``wci_stim`` starts from more violations (about 14,000 in the second iteration of the large
+build) and had not finished when these figures were taken. Whether a second cause adds to the
+violations of these larger units was not examined.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
@@ -811,12 +868,6 @@ floorplan``). All three supply pins of both macros are connected. Run by hand on
 ``check_power_grid -net VDD`` reports 93 short Metal1 rail pieces beside the macros that no strap reaches.
 In the finished layout of ``wci_fft`` the flow's final report finds every shape of ``VDD`` and ``VSS``
 connected, with a worst static drop of 4.4 mV on ``VDD`` and 7.0 mV on ``VSS``.
-
-Small build
-~~~~~~~~~~~
-
-No unit of the small build has been laid out. Every unit but ``wci_fft`` has a different netlist in the
-small build, so eleven layouts are needed (``make pnr`` lists them).
 
 Gate-level checks
 =================
@@ -964,11 +1015,12 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* A finished layout of five units of the large build (``wci_env``, ``wci_stim``, ``wci_feat``,
-  ``wci_tree`` and ``wci_map``) and of every unit of the small build but ``wci_arb`` and ``wci_link`` (see Layout).
-* A routed layout of ``wci_tree`` with its eight macros.
-* Routed hold timing of the five unfinished units. Synthesis times setup only, with ideal clocks, so
-  hold at the fast corner is known only from layouts.
+* A finished layout of ``wci_stim`` in both builds, and of ``wci_ctl``, ``wci_sel``, ``wci_feat``,
+  ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build (see Layout).
+* The layouts of the first set again with ``syn/make_tracks.tcl``, so that every layout comes from the
+  current flow files.
+* Routed hold timing of the unfinished units. Synthesis times setup only, with ideal clocks, so hold at
+  the fast corner is known only from layouts.
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
   use the synthesized netlist with zero-delay cell models.
 * KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.
