@@ -785,7 +785,13 @@ state, and their coverage is merged with that of the top-level tests.
      - both
      - ``stim_model.py``
      - In-phase channels at hop 4, long phases at hop 32, hop change with sleeping slots, violation
-       with ramp and lockout, limits committed, reset in mid-frame
+       with ramp and lockout, limits committed, reset in mid-frame. Catch-up of plain channels beside
+       zero-crossing ones with periods longer than the window, carried channels after drops, equal due
+       times, a catch-up in the step that ends a frame (the next frame must differ between the old and
+       the new rule), the case of the record-path design review, a FIFO filled by ``pulse_ready`` held
+       low for up to 90,000 cycles, and a clear_lockout in mid-frame during a ramp. Every frame is
+       pulled with one of four patterns (every cycle, short stalls, long stalls, a long hold after the
+       take), and a record on ``pulse_o`` must not change while it waits
    * - wci_link
      - both
      - ``link_model.py``, frames decoded from the wire
