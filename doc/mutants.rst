@@ -122,8 +122,9 @@ where the same statement moves the checker's previous pulse back at a window, as
 drawn from.
 
 All 30 rows build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
-clone, 27 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
-survived as a known issue. The run took 541 s of wall time with six jobs.
+clone, 26 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
+and m33 survived as known issues with their proofs passing. The run took 541 s of wall time with six
+jobs, beside three layouts.
 
 .. list-table::
    :header-rows: 1

@@ -108,7 +108,7 @@ of the small build (see the known issues).
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | both builds pass e2e-hop16 and e2e-small (traces equal over 4,745,352 and 4,737,808 cycles) and telemetry, which sets electrode faults (traces equal over 2,857,536 and 2,849,976 cycles, the 3 fault changes of the RTL run replayed) | `gl-test`, `gl-test GL_TEST=telemetry` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
-| Mutants | 30 rows, 15 of them control, at most two waived | MUTANTROW | `mutants` |
+| Mutants | 30 rows, 15 of them control, at most two waived | 26 killed, 2 waived as proven equivalent, 2 equivalent survivors (m32, m33) listed as known issues | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim`, `formal-wci_stim_checker` and the implant checks of the top-level tests | `formal`, `test` |
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
