@@ -97,8 +97,8 @@ of the small build (see the known issues).
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400 | `test-top-latency`, `test-top-latency-all-channel` |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
-| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556, the rate that reached the link is not recorded), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.48 % over 0.5 s (9.32 % with gated rows counted at their parent clock) | `activity-full` |
-| Enabled flop-cycles, same workload and basis over 80 ms | | 1.48 % (9.32 % with gated rows counted at their parent clock) | `test-top-activity` |
+| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556, the rate that reached the link is not recorded), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.48 % over 0.5 s (9.32 % with gated rows counted at their parent clock), measured before the record path of wci_stim was rebuilt and not repeated | `activity-full` |
+| Enabled flop-cycles, same workload and basis over 80 ms | | 1.47 % (9.25 % with gated rows counted at their parent clock) | `test-top-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim (large build), from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (145, 464 and 329 cycles), which lie inside the 990 and 1,279 cycles that wci_link allows | first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried. The third interval was not reached (see the known issues) | `test-top-stim-worst-frame`, `test-top-stim-hop-change` |
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.18 ns large, +3.85 ns small | `synth` |
@@ -106,7 +106,7 @@ of the small build (see the known issues).
 | Cells and flops, small build | | 156,951 cells, 32,629 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: 11 of 12 units pass, wci_stim was still in detailed routing on the rebuilt RTL. Small build: wci_arb, wci_link, wci_pdm and wci_fe pass and wci_fft is the netlist of the large build (`synth SYN_TOP=wci_fft` in both builds), wci_stim and wci_ctl were still in detailed routing, and wci_sel, wci_feat, wci_map, wci_env and wci_tree were not started. Nine of the passing layouts were made with the platform's routing tracks, before `syn/make_tracks.tcl` (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | the large build passes e2e-hop16 on the netlist with the rebuilt wci_stim (traces equal over 4,745,352 cycles). e2e-small and telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) passed on the netlists before the rebuild and were not repeated | `gl-test`, `gl-test GL_TEST=telemetry` |
-| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds, over 16,000 cycles after release | `gl-reset` |
+| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists with the rebuilt wci_stim, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
 | Mutants | 30 rows, 15 of them control, at most two waived | 26 killed, 2 waived as proven equivalent, 2 equivalent survivors (m32, m33) listed as known issues | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
