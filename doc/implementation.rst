@@ -629,6 +629,12 @@ Small build
      - +1.215 / +5.675
      - +0.379 / +0.175
      - pass
+   * - ``wci_stim``
+     - 20,132
+     - 875,591
+     - +0.566 / +4.592
+     - +0.447 / +0.173
+     - pass
 
 The rows from ``wci_pdm`` on belong to the second set.
 
@@ -636,16 +642,14 @@ In every passing layout all nets are routed, the router reports no DRC violation
 slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
 +0.03 ns after global routing in an earlier run with the platform's tracks.
 
-The layouts of ``wci_stim`` in both builds were started on the rebuilt RTL and were still in detailed
-routing when these figures were taken, the large build in its second router iteration with about 14,000
-violations and the small build in its third with about 8,000. After global routing, with parasitics
-estimated from the global routes and the worst of both corners, the large build had +0.154 ns of setup
-and +0.206 ns of hold slack (26,769 instances) and the small build +0.291 ns and +0.207 ns (20,130
-instances). The worst setup path of the large build starts at ``strategy_i``, under the input delay of a
-unit laid out alone, and runs through the period of the active strategy and the catch-up compare of every
-channel to the scheduler state. The small-build ``wci_ctl`` was in detailed routing as well, and
-``wci_sel``, ``wci_feat``, ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build had not been
-started. A run that was cut short is continued from its last finished stage with the same ``make
+The layout of ``wci_stim`` in the large build was started on the rebuilt RTL and was still in detailed
+routing when these figures were taken, in its third router iteration with about 12,000 violations. After
+global routing, with parasitics estimated from the global routes and the worst of both corners, it had
++0.154 ns of setup and +0.206 ns of hold slack (26,769 instances). Its worst setup path starts at
+``strategy_i``, under the input delay of a unit laid out alone, and runs through the period of the
+active strategy and the catch-up compare of every channel to the scheduler state. The small-build
+``wci_ctl`` was in detailed routing as well, and ``wci_sel``, ``wci_feat``, ``wci_map``, ``wci_env`` and
+``wci_tree`` of the small build had not been started. A run that was cut short is continued from its last finished stage with the same ``make
 pnr-unit`` command in its work folder.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
@@ -854,8 +858,9 @@ layouts at a time with two threads each.
      - 15 min
      - 19 min
 
-The rebuilt ``wci_stim`` starts from more violations (about 14,000 in the second iteration of the large
-build) and had not finished when these figures were taken. Whether a second cause adds to the
+The rebuilt ``wci_stim`` starts from more violations. The small build (20,132 instances) finished in
+102 minutes, and the large build still had about 12,000 violations in its third iteration after almost
+two hours. Whether a second cause adds to the
 violations of these larger units was not examined.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
@@ -1020,7 +1025,7 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* A finished layout of ``wci_stim`` in both builds, and of ``wci_ctl``, ``wci_sel``, ``wci_feat``,
+* A finished layout of ``wci_stim`` in the large build, and of ``wci_ctl``, ``wci_sel``, ``wci_feat``,
   ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build (see Layout).
 * The layouts of the first set again with ``syn/make_tracks.tcl``, so that every layout comes from the
   current flow files.

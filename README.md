@@ -85,8 +85,8 @@ timed by `make synth` of the whole block.
 
 This is a pre-release. Every feature above is in the RTL of both builds, and every test passes. The
 record path of wci_stim was rebuilt so that no legal setting loses records, and the specification
-bounds its timing. Release 1.0 still needs the layouts of wci_stim in both builds and of six more units
-of the small build (see the known issues).
+bounds its timing. Release 1.0 still needs the layout of wci_stim in the large build and of six more
+units of the small build (see the known issues).
 
 ## Measured results
 
@@ -104,7 +104,7 @@ of the small build (see the known issues).
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.18 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 160,891 cells, 25,194 flops, 2.73 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 156,951 cells, 32,629 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: 11 of 12 units pass, wci_stim was still in detailed routing on the rebuilt RTL. Small build: wci_arb, wci_link, wci_pdm and wci_fe pass and wci_fft is the netlist of the large build (`synth SYN_TOP=wci_fft` in both builds), wci_stim and wci_ctl were still in detailed routing, and wci_sel, wci_feat, wci_map, wci_env and wci_tree were not started. Nine of the passing layouts were made with the platform's routing tracks, before `syn/make_tracks.tcl` (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: 11 of 12 units pass, wci_stim was still in detailed routing on the rebuilt RTL. Small build: wci_arb, wci_link, wci_pdm, wci_fe and wci_stim pass and wci_fft is the netlist of the large build (`synth SYN_TOP=wci_fft` in both builds), wci_ctl was still in detailed routing, and wci_sel, wci_feat, wci_map, wci_env and wci_tree were not started. Nine of the passing layouts were made with the platform's routing tracks, before `syn/make_tracks.tcl` (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | the large build passes e2e-hop16 on the netlist with the rebuilt wci_stim (traces equal over 4,745,352 cycles). e2e-small and telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) passed on the netlists before the rebuild and were not repeated | `gl-test`, `gl-test GL_TEST=telemetry` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists with the rebuilt wci_stim, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
@@ -118,7 +118,7 @@ of the small build (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| wci_stim of both builds and six units of the small build have no finished layout | Their layouts were started on the current RTL and cut short, wci_stim in detailed routing with about 14,000 (large) and 8,000 (small) router violations left. After global routing the large wci_stim had +0.154 ns of setup slack, on a path from `strategy_i` under the input delay of a unit laid out alone through the catch-up compare, so its routed timing may need that path registered (Washoe-CI implementation, section Layout) |
+| wci_stim of the large build and six units of the small build have no finished layout | Their layouts were started on the current RTL and cut short, the large wci_stim in detailed routing with about 12,000 router violations left. After global routing the large wci_stim had +0.154 ns of setup slack, on a path from `strategy_i` under the input delay of a unit laid out alone through the catch-up compare, so its routed timing may need that path registered (Washoe-CI implementation, section Layout) |
 | Nine passing layouts were made with the platform's routing tracks | wci_fft, wci_pdm, wci_link, wci_arb, wci_ctl, wci_fe and wci_sel of the large build and wci_arb and wci_link of the small build passed before `syn/make_tracks.tcl` was added to the flow, and were not repeated |
 | Mutants m32 and m33 survive | Both are equivalent (proved by `dv/mutants/m32.eqy` and `dv/mutants/m33.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a frame with a step of at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
