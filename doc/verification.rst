@@ -328,6 +328,23 @@ comparison and test-specific check passed.
        takes as they come. The record timing is checked as below, and the test fails when no such frame
        catches up 90 or more periods in its first step
      - Worst frame of the record timing
+   * - stim-worst-frame-small
+     - small
+     - stim-worst-frame in the small build, where the budget spacing of 125 ticks gives 32 refused
+       records at hop 32. The test fails when no such frame catches up 45 or more periods in its first
+       step, three quarters of the 60 that the largest backlog costs in this build
+     - Worst frame of the record timing, small build
+   * - stim-kept-interval
+     - large
+     - Hop 32, all-channel with the base level at 0, every channel on electrode 0, period 0, spacing 63,
+       phase width 24, interphase gap 4 and minimum gap 13, so a pulse and its gap take 65 ticks and
+       every step catches the channels up by one or two periods. A host telemetry request for electrode
+       0 is answered with an open impedance that completes about 13 ticks into the next frame, after
+       wci_link has taken the first record of that frame and before its presence bit is loaded. Every
+       later record of the frame is skipped, so the terminator follows the presence bit after the
+       remaining steps. The test fails when no kept record is followed by at least three quarters of
+       the bound (247 of 329 cycles) to the next kept record or the terminator
+     - Presence bit to the next kept record
    * - stim-hop-change
      - large
      - All-channel with the base level at 0, spacing 63, period 0, phase width 24, interphase gap 4 and
@@ -369,15 +386,16 @@ comparison and test-specific check passed.
        interrupt and CLEAR.OVERFLOW
      - Overflow interrupt
 
-stim-worst-frame and stim-hop-change take the handoffs of every frame from the monitor log and the take
-from the slot decision. Each reports the cycles from the take to the first record and to the terminator,
-and fails when an interval exceeds the record timing of the interface specification (section Record
-timing) for its build: the take to the first record, the take to every record up to the first that
-wci_link keeps, and the load of the presence bit of a kept record to the next kept record or the
-terminator. The presence bit of the j-th kept record is loaded 991 + 1,280 j cycles after the take. Up to
-the first kept record, where wci_link takes every record on offer, each handoff must also fall in exactly
-the cycle that the record path of that section gives, with the catch-up cycles of every step (the
-periods of the channel furthest behind) and the ramp step taken from the scheduler model.
+stim-worst-frame, stim-worst-frame-small, stim-kept-interval and stim-hop-change take the handoffs of
+every frame from the monitor log and the take from the slot decision. Each reports the cycles from the
+take to the first record and to the terminator, and fails when an interval exceeds the record timing of
+the interface specification (section Record timing) for its build: the take to the first record, the take
+to every record up to the first that wci_link keeps, and the load of the presence bit of a kept record to
+the next kept record or the terminator. The presence bit of the j-th kept record is loaded 991 + 1,280 j
+cycles after the take. Up to the first kept record, where wci_link takes every record on offer, each
+handoff must also fall in exactly the cycle that the record path of that section gives, with the catch-up
+cycles of every step (the periods of the channel furthest behind) and the ramp step taken from the
+scheduler model.
 
 Corner cases
 ------------

@@ -1682,9 +1682,10 @@ def expected_handoffs(frame):
     return [start + 3 * index + sum(frame["steps"][:index + 1]) for index in range(len(frame["steps"]))]
 
 
-# The worst frame must catch up at least this many periods in its first step, three quarters of the
-# 120 cycles that the largest backlog costs in the large build.
-WORST_FIRST_STEP = 90
+# The worst frame must catch up at least three quarters of the periods that the largest backlog costs
+# in its first step (120 large, 60 small).
+LARGEST_BACKLOG_PERIODS = {"large": 120, "small": 60}
+WORST_FIRST_STEP = {build: 3 * periods // 4 for build, periods in LARGEST_BACKLOG_PERIODS.items()}
 
 
 def timing_case(checker, frame):
@@ -1696,7 +1697,7 @@ def timing_case(checker, frame):
         return frame["carried"] == checker.build.channel_count and frame["skips"] > 0
     if "worst_frame" in checks:
         full = model.max_records(32, checker.build.spacing_min)
-        return (frame["ramp"] and frame["steps"] and frame["steps"][0] >= WORST_FIRST_STEP
+        return (frame["ramp"] and frame["steps"] and frame["steps"][0] >= WORST_FIRST_STEP[checker.build_name]
                 and len(frame["records"]) == full and not any(record[1] for record in frame["records"]))
     return False
 
@@ -1710,10 +1711,10 @@ def check_record_timing(checker, results):
     if "hop_backlog" in checker.setup["checks"]:
         results.expect("stim", case, "no frame at hop 32 started with all %d channels carried and behind, the "
                        "backlog was not reached" % checker.build.channel_count)
-    else:
+    elif "worst_frame" in checker.setup["checks"]:
         results.expect("stim", case, "no frame at hop 32 in a ramp step with %d refused records and %d or more "
                        "periods caught up in its first step, the worst frame was not reached" % (
-                           model.max_records(32, checker.build.spacing_min), WORST_FIRST_STEP))
+                           model.max_records(32, checker.build.spacing_min), WORST_FIRST_STEP[checker.build_name]))
 
     for name, group in (("every frame", measured), ("the case", case)):
         if not group:
@@ -1751,6 +1752,35 @@ def check_record_timing(checker, results):
     for slot, text in late[:REPORT_LIMIT]:
         results.fail("stim", "frame of the slot at %d: %s" % (slot, text))
     results.expect("stim", len(late) <= REPORT_LIMIT, "%d more record timing failures" % (len(late) - REPORT_LIMIT))
+
+
+# The kept-interval test must reach this share of the bound from a presence bit to the next kept record.
+KEPT_INTERVAL_SHARE = 0.75
+
+
+def check_kept_interval(checker, results):
+    bound = RECORD_TIMING_BOUND[checker.build_name][2]
+    needed = math.ceil(KEPT_INTERVAL_SHARE * bound)
+    best = None
+    for frame in checker.stim_frames:
+        timing = record_timing(frame)
+        if timing is None or not timing["paced"]:
+            continue
+        if best is None or max(timing["paced"]) > max(best[1]["paced"]):
+            best = (frame, timing)
+    if not results.expect("stim", best is not None, "no frame with a kept record was handed over whole"):
+        return
+    frame, timing = best
+    kept = [index for index, handoff in enumerate(frame["handoffs"]) if handoff[2]]
+    skipped = sum(1 for _, seen, keep in frame["handoffs"][kept[0] + 1:] if seen[1] and not keep)
+    longest = max(timing["paced"])
+    results.figure("kept interval: %d cycles from a presence bit to the next kept record or the terminator, "
+                   "%.0f %% of the bound of %d (slot %d, %d records, kept %s, %d skipped after the first kept "
+                   "one, %d catch-up periods in the frame)" % (
+                       longest, 100.0 * longest / bound, bound, frame["slot"], len(frame["records"]), kept,
+                       skipped, sum(frame["steps"])))
+    results.expect("stim", longest >= needed, "no kept record was followed by %d or more cycles to the next kept "
+                   "record or the terminator, the case was not reached" % needed)
 
 
 def parse_trace_port(path, name):
@@ -2411,6 +2441,8 @@ def main():
             check_backlog(checker, results)
         if "record_timing" in checks:
             check_record_timing(checker, results)
+        if "kept_interval" in checks:
+            check_kept_interval(checker, results)
         if "clear_ramp" in checks:
             check_clear_ramp(checker, results)
         if "no_violation" in checks:
@@ -2418,7 +2450,8 @@ def main():
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
-                 "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame"}
+                 "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame",
+                 "kept_interval"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

@@ -490,6 +490,31 @@ def t_stim_worst_frame(test):
     test.setup["checks"] += ["chain", "no_drop", "records", "record_timing", "worst_frame"]
 
 
+def t_stim_kept_interval(test):
+    # Every channel drives electrode 0 and is due once per budget spacing, and a pulse with its minimum
+    # gap takes 65 ticks, so every step at hop 32 catches the channels up by one or two periods.
+    electrode = 0
+    standard_setup(test, hop=32, all_channel=True, width=24, gap=4, min_gap=13, spacing=63,
+                   electrode_map=[electrode] * test.build.channel_count)
+    test.field("map", "base_level", 0)
+    test.field("stim", "period", 0)
+    test.field("link", "timeout_ticks", 6000)
+    for block in ("map", "stim", "link"):
+        test.flush(block)
+    test.commit()
+    test.audio(concat(silence(0.002), speech_mix(test, 0.0125, 0.3)))
+    test.wait_ms(8)
+
+    # The open answer completes about 13 ticks into the frame after the request, while wci_link holds
+    # that frame's first record, so every later record is skipped.
+    test.mark("fault")
+    test.cmd("impedance %d 30000" % electrode)
+    test.cmd("answer_into_frame 16")
+    test.write(regs.ADDR["CTRL"], regs.CTRL_TELEMETRY | (electrode << 8))
+    test.wait_ms(5.5)
+    test.setup["checks"] += ["chain", "no_drop", "records", "record_timing", "kept_interval"]
+
+
 def t_stim_hop_change(test):
     # Every channel is due once per budget spacing and the pulses are placed every 100 ticks from the
     # window start, so each window at hop 4 ends at exactly 500 ticks with all 22 channels carried.
@@ -862,6 +887,8 @@ TESTS = {
     "zc": (t_zc, 32),
     "stim-backlog": (t_stim_backlog, 38),
     "stim-worst-frame": (t_stim_worst_frame, 39),
+    "stim-worst-frame-small": (t_stim_worst_frame, 45),
+    "stim-kept-interval": (t_stim_kept_interval, 46),
     "stim-hop-change": (t_stim_hop_change, 40),
     "stim-clear-ramp": (t_stim_clear_ramp, 44),
     "telemetry": (t_telemetry, 33),
