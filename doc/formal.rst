@@ -123,7 +123,9 @@ shadow keeps the previous present record handed over (start and end = start + 2 
 it back by P = 125 x ``tick_i.hop`` at every slot, and drops it once it ended more than 255 ticks
 before the epoch, because no start at or after the epoch can then break either rule against it. The
 wrapper is written for any output depth and judges each queued record against the present record
-ahead of it, which at depth 1 is always the shadow record.
+ahead of it, which at depth 1 is always the shadow record. The shadow, the five rule assertions and the
+helper invariants on the window length and the previous pulse are in the module wci_stim_shadow
+(``wci_stim_shadow.sv``), which both stim wrappers connect to the output register of the checker.
 
 .. list-table::
    :header-rows: 1
@@ -179,9 +181,9 @@ spacing and min_gap are free inputs, so it shows that the checker stops a violat
 record FIFO offers. The wrapper raises ``window_i`` in the cycle after ``slot_i`` as wci_stim does, and
 gives the checker the limit of the offered record's electrode from a free limit table, with 0 at or
 above the electrode count. The five properties of the wci_stim proof are asserted on the output
-register against the same shadow, which is updated at every present record handed over. The spacing
-input is used as given, without the ``SPACING_MIN_TICKS`` floor that wci_stim applies ahead of the
-checker, so the budget rule is offset >= previous start + spacing.
+register by the same wci_stim_shadow module, whose shadow is updated at every present record handed
+over. The spacing input is used as given, without the ``SPACING_MIN_TICKS`` floor that wci_stim
+applies ahead of the checker, so the budget rule is offset >= previous start + spacing.
 
 The helper invariants keep the multiplier in step with the two check stages and the output register
 empty in the window cycle, and match the window length and the previous pulse held by the checker to
@@ -317,7 +319,8 @@ the failed induction step.
      - The dwell compare allows one frame less
 
 The stim faults change one line of ``rtl/stim/wci_stim_checker.sv`` each. The failing assertions are
-those of the induction step.
+those of the induction step. They are the ones in the counterexample that the solver finds, so the set
+can change when a wrapper is restructured even though the fault is still caught.
 
 .. list-table::
    :header-rows: 1
@@ -340,14 +343,14 @@ those of the induction step.
    * - Failed record sent unchanged (line 174)
      - ``.data_i (violation ? Suppressed : stage_record_q[1]),``
      - ``.data_i (stage_record_q[1]),``
-     - fails, window and two helpers on the shadow record
-     - fails, window and biphasic (bounded check at step 7, biphasic and a helper on the previous
-       pulse)
+     - fails, biphasic, charge, non-overlap, budget and two helpers on the shadow record
+     - fails, a helper on the previous pulse (bounded check at step 7, biphasic and a helper on the
+       previous pulse)
 
 Last run on the small build. The ``wci_link`` and ``wci_arb`` rows are from ``make formal`` run
 serially. The stim rows are from a later serial run of ``make formal-wci_stim formal-wci_stim_checker``
-on the rebuilt record path, on a machine loaded by other builds (load average about 9 on 8 cores, with
-one fault run of the vacuity check alongside). Within each target the two tasks ran in parallel.
+with the shared shadow module, on a machine loaded by other builds (load average about 6 on 8 cores).
+Within each target the two tasks ran in parallel.
 
 .. list-table::
    :header-rows: 1
@@ -359,14 +362,14 @@ one fault run of the vacuity check alongside). Within each target the two tasks 
      - pass, 5 s
      - pass, 42 s
    * - ``wci_stim``
-     - pass, 30 s
-     - pass, 3 s
+     - pass, 42 s
+     - pass, 6 s
    * - ``wci_stim_checker``
-     - pass, 18 s
-     - pass, 1 s
+     - pass, 34 s
+     - pass, 2 s
    * - ``wci_arb``
      - pass, 5 s
      - pass, 4 s
 
-The two stim targets took 49 s of wall time together. The whole ``make formal`` target took 105 s of
+The two stim targets took 77 s of wall time together. The whole ``make formal`` target took 105 s of
 wall time, and about 40 s with ``make -j4 formal``, in the earlier run with the old record path.

@@ -14,8 +14,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_sched.sv rtl/stim/wci_stim_checker.sv rtl/stim/wci_stim.sv dv/formal/wci_stim_formal.sv --top wci_stim_formal
-cover: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_sched.sv rtl/stim/wci_stim_checker.sv rtl/stim/wci_stim.sv dv/formal/wci_stim_formal.sv --top wci_stim_formal
+prove: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_sched.sv rtl/stim/wci_stim_checker.sv rtl/stim/wci_stim.sv dv/formal/wci_stim_shadow.sv dv/formal/wci_stim_formal.sv --top wci_stim_formal
+cover: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_sched.sv rtl/stim/wci_stim_checker.sv rtl/stim/wci_stim.sv dv/formal/wci_stim_shadow.sv dv/formal/wci_stim_formal.sv --top wci_stim_formal
 prep -top wci_stim_formal
 
 [files]
@@ -40,4 +40,5 @@ rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_fifo.sv
 rtl/stim/wci_stim_sched.sv rtl/stim/wci_stim_sched.sv
 rtl/stim/wci_stim_checker.sv rtl/stim/wci_stim_checker.sv
 rtl/stim/wci_stim.sv rtl/stim/wci_stim.sv
+dv/formal/wci_stim_shadow.sv dv/formal/wci_stim_shadow.sv
 dv/formal/wci_stim_formal.sv dv/formal/wci_stim_formal.sv

@@ -14,8 +14,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_checker.sv dv/formal/wci_stim_checker_formal.sv --top wci_stim_checker_formal
-cover: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_checker.sv dv/formal/wci_stim_checker_formal.sv --top wci_stim_checker_formal
+prove: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_checker.sv dv/formal/wci_stim_shadow.sv dv/formal/wci_stim_checker_formal.sv --top wci_stim_checker_formal
+cover: read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_small.sv rtl/pkg/wci_pkg.sv rtl/lib/wci_mul.sv rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_checker.sv dv/formal/wci_stim_shadow.sv dv/formal/wci_stim_checker_formal.sv --top wci_stim_checker_formal
 prep -top wci_stim_checker_formal
 
 [files]
@@ -38,4 +38,5 @@ rtl/lib/wci_mul.sv rtl/lib/wci_mul.sv
 rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_divider.sv
 rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_fifo.sv
 rtl/stim/wci_stim_checker.sv rtl/stim/wci_stim_checker.sv
+dv/formal/wci_stim_shadow.sv dv/formal/wci_stim_shadow.sv
 dv/formal/wci_stim_checker_formal.sv dv/formal/wci_stim_checker_formal.sv

@@ -17,15 +17,9 @@ module wci_stim_checker_formal
     input logic                                                   pulse_ready_i
 );
 
-  typedef logic signed [15:0] time_t;
-
-  // largest min_gap or spacing
-  localparam time_t RuleMax = time_t'(2 ** 8 - 1);
   typedef logic [ELECTRODE_COUNT-1:0][STIM_LIMIT_W-1:0] limit_table_t;
 
   localparam int unsigned ElectrodeIndexW = $clog2(ELECTRODE_COUNT);
-  localparam int unsigned ChargeW = CODE_W + PHASE_W;
-  localparam int unsigned Depth = STIM_OUTPUT_DEPTH;
 
   // committed values move only at a commit
   logic [7:0] spacing_q;
@@ -126,132 +120,53 @@ module wci_stim_checker_formal
     if (record_wait_q) assume (record_valid_i && record_i == record_q);
   end
 
-  // previous pulse handed over, in ticks from the current epoch
-  logic prev_valid_q;
-  time_t prev_start_q;
-  time_t prev_end_q;
-  time_t window_ticks_q;
-  time_t shifted_start;
-  time_t shifted_end;
+  // shadow of the previous pulse, and the rules on the output register
   logic handover;
+  logic slotted;
+  logic shadow_valid;
+  logic signed [15:0] shadow_start;
 
-  assign shifted_start = prev_start_q - time_t'(125 * int'(hop_i));
-  assign shifted_end = prev_end_q - time_t'(125 * int'(hop_i));
   assign handover = pulse.valid && pulse_ready_i;
 
-  function automatic time_t end_of(wci_pulse_rec_t record);
-    return time_t'(record.offset) + time_t'(2 * int'(record.width) + int'(record.gap));
-  endfunction
+  wci_stim_shadow u_shadow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .check_i        (rst_ni && !init_q),
+      .slot_i         (slot_i),
+      .hop_i          (hop_i),
+      .handover_i     (handover),
+      .pulse_i        (pulse),
+      .queued_i       (u_dut.u_output.entry_q),
+      .queued_used_i  (u_dut.u_output.used_q),
+      .limit_i        (limit),
+      .min_gap_i      (min_gap),
+      .spacing_i      (spacing),
+      .window_i       (window_q),
+      .checker_ticks_i(u_dut.window_ticks_q),
+      .checker_valid_i(u_dut.prev_valid_q),
+      .checker_start_i(u_dut.prev_start_q),
+      .checker_end_i  (u_dut.prev_end_q),
+      .slotted_o      (slotted),
+      .prev_valid_o   (shadow_valid),
+      .prev_start_o   (shadow_start)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_valid_q   <= 1'b0;
-      prev_start_q   <= '0;
-      prev_end_q     <= '0;
-      window_ticks_q <= '0;
-    end else if (slot_i) begin
-      window_ticks_q <= time_t'(125 * int'(hop_i));
-      prev_start_q   <= shifted_start;
-      prev_end_q     <= shifted_end;
-      // a pulse that ended this long ago cannot constrain a start at or after the epoch
-      if (shifted_end + RuleMax < 0) prev_valid_q <= 1'b0;
-    end else if (handover && pulse.present) begin
-      prev_valid_q <= 1'b1;
-      prev_start_q <= time_t'(pulse.offset);
-      prev_end_q   <= end_of(pulse);
-    end
-  end
-
-  // the previous pulse of every queued record, from the shadow through the queue
-  wci_pulse_rec_t [Depth-1:0] queued;
-  logic [Depth-1:0] queued_pulse;
-  logic [Depth:0] chain_valid;
-  time_t [Depth:0] chain_start;
-  time_t [Depth:0] chain_end;
-
-  always_comb begin
-    chain_valid[0] = prev_valid_q;
-    chain_start[0] = prev_start_q;
-    chain_end[0]   = prev_end_q;
-    for (int i = 0; i < Depth; i++) begin
-      queued[i] = u_dut.u_output.entry_q[i];
-      queued_pulse[i] = u_dut.u_output.used_q[i] && queued[i].present;
-      chain_valid[i+1] = chain_valid[i] || queued_pulse[i];
-      chain_start[i+1] = queued_pulse[i] ? time_t'(queued[i].offset) : chain_start[i];
-      chain_end[i+1] = queued_pulse[i] ? end_of(queued[i]) : chain_end[i];
-    end
-  end
-
-  // entry 0 is the record on offer, so the rules hold for every record handed over
+  // checker state, so that the proof is inductive
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
-      for (int i = 0; i < Depth; i++) begin
-        if (queued_pulse[i]) begin
-          assert (time_t'(queued[i].offset) < window_ticks_q);
-          assert (queued[i].width >= PHASE_W'(STIM_WIDTH_MIN)
-                  && queued[i].gap >= GAP_W'(STIM_GAP_MIN));
-          assert (ChargeW'(queued[i].code) * ChargeW'(queued[i].width)
-                  <= ChargeW'(limit_of(limit, queued[i].electrode)));
-          if (chain_valid[i]) begin
-            assert (time_t'(queued[i].offset) >= chain_end[i] + time_t'(min_gap));
-            assert (time_t'(queued[i].offset) >= chain_start[i] + time_t'(spacing));
-          end
-        end
-      end
-    end
-  end
-
-  // checker state against the shadow, so that the proof is inductive
-  localparam time_t WindowMin = time_t'(125 * HOP_MIN);
-  localparam time_t WindowMax = time_t'(125 * HOP_MAX);
-  localparam time_t LengthMax = time_t'(2 * (2 ** PHASE_W - 1) + 2 ** GAP_W - 1);
-  localparam time_t EndMax = WindowMax + LengthMax;
-  localparam int unsigned CheckTimeW = STIM_TIME_W;
-
-  logic  slotted_q;
-  time_t checker_start;
-  time_t checker_end;
-  time_t checker_window;
-
-  assign checker_window = time_t'(u_dut.window_ticks_q);
-  assign checker_start = window_q ? time_t'(u_dut.prev_start_q) - checker_window
-                       : time_t'(u_dut.prev_start_q);
-  assign checker_end = window_q ? time_t'(u_dut.prev_end_q) - checker_window
-                     : time_t'(u_dut.prev_end_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) slotted_q <= 1'b0;
-    else if (slot_i) slotted_q <= 1'b1;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && !init_q) begin
-      if (windowed_q) assert (slotted_q);
+      if (windowed_q) assert (slotted);
       if (u_dut.u_output.used_q != '0 || u_dut.flight_q != '0) assert (windowed_q);
-      if (slotted_q && !window_q) assert (windowed_q);
-      if (slotted_q) begin
-        assert (checker_window == window_ticks_q);
-        assert (window_ticks_q >= WindowMin && window_ticks_q <= WindowMax);
-      end
+      if (slotted && !window_q) assert (windowed_q);
       assert (u_dut.u_mul.valid_q == u_dut.flight_q);
       assert (((u_dut.u_output.used_q >> 1) & ~u_dut.u_output.used_q) == '0);
       if (window_q) assert (u_dut.flight_q == '0 && !pulse.valid);
-      if (chain_valid[Depth]) begin
-        assert (u_dut.prev_valid_q);
-        assert (CheckTimeW'(checker_start) == CheckTimeW'(chain_start[Depth]));
-        assert (CheckTimeW'(checker_end) == CheckTimeW'(chain_end[Depth]));
-      end
-      if (prev_valid_q) begin
-        assert (prev_end_q >= -RuleMax && prev_end_q <= EndMax);
-        assert (prev_start_q <= prev_end_q && prev_start_q >= prev_end_q - LengthMax);
-      end
     end
   end
 
   // reachability
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
-      cover (handover && pulse.present && prev_valid_q && prev_start_q < 0 && pulse.code != '0);
+      cover (handover && pulse.present && shadow_valid && shadow_start < 0 && pulse.code != '0);
       cover (u_dut.violation && !u_dut.stage_fail_q[1] && u_dut.prev_valid_q
              && u_dut.verdict_offset >= u_dut.after_end
              && u_dut.verdict_offset >= u_dut.after_start);

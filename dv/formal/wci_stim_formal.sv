@@ -19,13 +19,6 @@ module wci_stim_formal
     input logic                             pulse_ready_i
 );
 
-  typedef logic signed [15:0] time_t;
-
-  // largest min_gap or spacing
-  localparam time_t RuleMax = time_t'(2 ** 8 - 1);
-
-  localparam int unsigned ElectrodeIndexW = $clog2(ELECTRODE_COUNT);
-  localparam int unsigned ChargeW = CODE_W + PHASE_W;
   localparam int unsigned Depth = STIM_OUTPUT_DEPTH;
 
   wci_tick_t tick;
@@ -131,104 +124,46 @@ module wci_stim_formal
     if (request_wait_q) assume (cfg_req_i == request_q);
   end
 
-  // previous pulse handed over, in ticks from the current epoch
+  // shadow of the previous pulse, and the rules on the output register
   logic [7:0] spacing;
-  logic prev_valid_q;
-  time_t prev_start_q;
-  time_t prev_end_q;
-  time_t window_ticks_q;
-  time_t shifted_start;
-  time_t shifted_end;
-
-  function automatic time_t end_of(wci_pulse_rec_t record);
-    return time_t'(record.offset) + time_t'(2 * int'(record.width) + int'(record.gap));
-  endfunction
-
-  function automatic logic [STIM_LIMIT_W-1:0] limit_of(logic [ELECTRODE_W-1:0] e);
-    return e < ELECTRODE_W'(ELECTRODE_COUNT) ? u_dut.limit_active_q[e[ElectrodeIndexW-1:0]] : '0;
-  endfunction
-
-  assign spacing = cfg.spacing < 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg.spacing;
-  assign shifted_start = prev_start_q - time_t'(125 * int'(hop_i));
-  assign shifted_end = prev_end_q - time_t'(125 * int'(hop_i));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prev_valid_q   <= 1'b0;
-      prev_start_q   <= '0;
-      prev_end_q     <= '0;
-      window_ticks_q <= '0;
-    end else if (slot_i) begin
-      window_ticks_q <= time_t'(125 * int'(hop_i));
-      prev_start_q   <= shifted_start;
-      prev_end_q     <= shifted_end;
-      // a pulse that ended this long ago cannot constrain a start at or after the epoch
-      if (shifted_end + RuleMax < 0) prev_valid_q <= 1'b0;
-    end else if (handover && pulse.present) begin
-      prev_valid_q <= 1'b1;
-      prev_start_q <= time_t'(pulse.offset);
-      prev_end_q   <= end_of(pulse);
-    end
-  end
-
-  // the previous pulse of every queued record, from the shadow through the output queue
   wci_pulse_rec_t [Depth-1:0] queued;
   logic [Depth-1:0] queued_used;
-  logic [Depth-1:0] queued_pulse;
-  logic [Depth:0] chain_valid;
-  time_t [Depth:0] chain_start;
-  time_t [Depth:0] chain_end;
+  logic slotted;
 
-  always_comb begin
-    chain_valid[0] = prev_valid_q;
-    chain_start[0] = prev_start_q;
-    chain_end[0]   = prev_end_q;
-    for (int i = 0; i < Depth; i++) begin
-      queued[i] = u_dut.u_checker.u_output.entry_q[i];
-      queued_used[i] = u_dut.u_checker.u_output.used_q[i];
-      queued_pulse[i] = queued_used[i] && queued[i].present;
-      chain_valid[i+1] = chain_valid[i] || queued_pulse[i];
-      chain_start[i+1] = queued_pulse[i] ? time_t'(queued[i].offset) : chain_start[i];
-      chain_end[i+1] = queued_pulse[i] ? end_of(queued[i]) : chain_end[i];
-    end
-  end
+  assign spacing = cfg.spacing < 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg.spacing;
+  assign queued = u_dut.u_checker.u_output.entry_q;
+  assign queued_used = u_dut.u_checker.u_output.used_q;
 
-  // entry 0 is the record on offer, so the rules hold for every record handed over
-  always_ff @(posedge clk_i) begin
-    if (rst_ni && !init_q) begin
-      for (int i = 0; i < Depth; i++) begin
-        if (queued_pulse[i]) begin
-          assert (time_t'(queued[i].offset) < window_ticks_q);
-          assert (queued[i].width >= PHASE_W'(STIM_WIDTH_MIN)
-                  && queued[i].gap >= GAP_W'(STIM_GAP_MIN));
-          assert (ChargeW'(queued[i].code) * ChargeW'(queued[i].width)
-                  <= ChargeW'(limit_of(queued[i].electrode)));
-          if (chain_valid[i]) begin
-            assert (time_t'(queued[i].offset) >= chain_end[i] + time_t'(cfg.min_gap));
-            assert (time_t'(queued[i].offset) >= chain_start[i] + time_t'(spacing));
-          end
-        end
-      end
-    end
-  end
+  wci_stim_shadow u_shadow (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .check_i        (rst_ni && !init_q),
+      .slot_i         (slot_i),
+      .hop_i          (hop_i),
+      .handover_i     (handover),
+      .pulse_i        (pulse),
+      .queued_i       (queued),
+      .queued_used_i  (queued_used),
+      .limit_i        (u_dut.limit_active_q),
+      .min_gap_i      (cfg.min_gap),
+      .spacing_i      (spacing),
+      .window_i       (u_dut.window_q),
+      .checker_ticks_i(u_dut.u_checker.window_ticks_q),
+      .checker_valid_i(u_dut.u_checker.prev_valid_q),
+      .checker_start_i(u_dut.u_checker.prev_start_q),
+      .checker_end_i  (u_dut.u_checker.prev_end_q),
+      .slotted_o      (slotted),
+      .prev_valid_o   (),
+      .prev_start_o   ()
+  );
 
-  // unit state against the shadow, so that the proof is inductive
-  localparam time_t WindowMin = time_t'(125 * HOP_MIN);
-  localparam time_t WindowMax = time_t'(125 * HOP_MAX);
-  localparam time_t LengthMax = time_t'(2 * (2 ** PHASE_W - 1) + 2 ** GAP_W - 1);
-  localparam time_t EndMax = WindowMax + LengthMax;
-  localparam int unsigned CheckTimeW = STIM_TIME_W;
-
-  logic slotted_q;
+  // unit state, so that the proof is inductive
   logic [1:0] flight;
   wci_pulse_rec_t [1:0] staged;
   wci_pulse_rec_t [STIM_RECORD_DEPTH-1:0] stored;
   logic [STIM_RECORD_DEPTH-1:0] stored_used;
   logic clamping;
   logic scheduling;
-  time_t checker_start;
-  time_t checker_end;
-  time_t checker_window;
 
   assign flight = u_dut.u_checker.flight_q;
   assign staged = u_dut.u_checker.stage_record_q;
@@ -236,11 +171,6 @@ module wci_stim_formal
   assign stored_used = u_dut.u_records.used_q;
   assign clamping = u_dut.clamp_valid_q;
   assign scheduling = u_dut.u_sched.state_q != STIM_SCHED_IDLE;
-  assign checker_window = time_t'(u_dut.u_checker.window_ticks_q);
-  assign checker_start = u_dut.window_q ? time_t'(u_dut.u_checker.prev_start_q) - checker_window
-                       : time_t'(u_dut.u_checker.prev_start_q);
-  assign checker_end = u_dut.window_q ? time_t'(u_dut.u_checker.prev_end_q) - checker_window
-                     : time_t'(u_dut.u_checker.prev_end_q);
 
   // a terminator has nothing behind it, from the output queue back to the scheduler
   logic [Depth-1:0] queued_last;
@@ -253,11 +183,6 @@ module wci_stim_formal
     for (int i = 0; i < 2; i++) staged_last[i] = flight[i] && staged[i].last;
     for (int i = 0; i < STIM_RECORD_DEPTH; i++) stored_last[i] = stored_used[i] && stored[i].last;
     clamp_last = clamping && u_dut.clamp_last_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) slotted_q <= 1'b0;
-    else if (slot_i) slotted_q <= 1'b1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -286,24 +211,7 @@ module wci_stim_formal
         end
       end
       if (clamp_last) assert (!scheduling);
-
-      // window length
-      if (slotted_q) begin
-        assert (checker_window == window_ticks_q);
-        assert (window_ticks_q >= WindowMin && window_ticks_q <= WindowMax);
-      end
-      if (open_q) assert (slotted_q);
-
-      // previous pulse, in the checker and in the shadow
-      if (chain_valid[Depth]) begin
-        assert (u_dut.u_checker.prev_valid_q);
-        assert (CheckTimeW'(checker_start) == CheckTimeW'(chain_start[Depth]));
-        assert (CheckTimeW'(checker_end) == CheckTimeW'(chain_end[Depth]));
-      end
-      if (prev_valid_q) begin
-        assert (prev_end_q >= -RuleMax && prev_end_q <= EndMax);
-        assert (prev_start_q <= prev_end_q && prev_start_q >= prev_end_q - LengthMax);
-      end
+      if (open_q) assert (slotted);
     end
   end
 
