@@ -36,6 +36,7 @@ module wci_stim
   logic [7:0] spacing;
   logic [STIM_PERIOD_W-1:0] period;
   logic [STIM_PERIOD_W-1:0] period_floor;
+  logic [STIM_PERIOD_W-1:0] period_q;
   logic [9:0] pulse_length;
 
   assign spacing = cfg_i.spacing < 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg_i.spacing;
@@ -43,6 +44,16 @@ module wci_stim
   assign period = cfg_i.period[strategy_i.active] < period_floor ? period_floor
                 : cfg_i.period[strategy_i.active];
   assign pulse_length = {1'b0, cfg_i.width, 1'b0} + {4'b0, cfg_i.gap};
+
+  // The period is registered to take strategy_i off the catch-up path. The scheduler reads it only
+  // between a take and the next frame boundary, when neither strategy_i nor cfg_i can change.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      period_q <= STIM_CFG_RESET.period[0];
+    end else begin
+      period_q <= period;
+    end
+  end
 
   // charge limit table
   limit_t [ELECTRODE_COUNT-1:0] limit_pending_q;
@@ -280,7 +291,7 @@ module wci_stim
       .selected_i    (selected_q),
       .zc_valid_i    (zc_valid_q),
       .zc_offset_i   (zc_offset_q),
-      .period_i      (period),
+      .period_i      (period_q),
       .spacing_i     (spacing),
       .min_gap_i     (cfg_i.min_gap),
       .length_i      (pulse_length),
@@ -459,6 +470,7 @@ module wci_stim
                     (clamp_valid_q || record_valid || pulse_o.valid) && !frame_open_q, clk_i,
                     rst_ni)
   `WCI_ASSERT(record_count_a, record_count <= RecordCountW'(STIM_RECORD_DEPTH), clk_i, rst_ni)
+  `WCI_ASSERT(period_settled_a, !sched_busy || period_q == period, clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(pulse_valid_known_a, pulse_o.valid, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
