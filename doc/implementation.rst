@@ -219,7 +219,7 @@ Results
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The figures below
 were taken in a clone of the repository whose RTL and flow files equal those of the current tree, after
-the record path of ``wci_stim`` was rebuilt.
+the effective period of ``wci_stim`` was registered.
 
 Large build
 -----------
@@ -231,16 +231,16 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 160,891
+     - 153,809
      - ``make synth``
    * - Area, standard cells
-     - 2.73 mm²
+     - 2.67 mm²
      - ``make synth``
    * - Area, SRAM macros (2 x 256x48, 8 x 512x32)
      - 0.78 mm²
      - ``make synth``
    * - Flops
-     - 25,194
+     - 25,210
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
      - 551
@@ -275,10 +275,10 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 156,951
+     - 154,978
      - ``make synth SYN_BUILD=small``
    * - Flops
-     - 32,629
+     - 32,645
      - ``make synth SYN_BUILD=small``
    * - Clock gates
      - 981
@@ -353,9 +353,9 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - 5,276
      - 430,529
    * - ``wci_stim``
-     - 2,571
+     - 2,587
      - 0
-     - 412,866
+     - 347,196
    * - ``wci_link``
      - 742
      - 0
@@ -365,7 +365,7 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - 0
      - 
    * - total
-     - 25,194
+     - 25,210
      - 13,852
      -
 
@@ -374,19 +374,21 @@ Units alone
 
 Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, under the port budget given
 in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
-of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. Every row was taken on the current RTL. The rows of
-``wci_pdm``, ``wci_fe``, ``wci_map``, ``wci_env``, ``wci_fft`` and ``wci_feat`` come from
-``make synth SYN_TOP=wci_<unit>``, and
-the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel``, ``wci_stim`` and ``wci_link`` from
-``syn/report.tcl`` run on the synthesis step of their layouts, which is the same flow step. The worst input
-path of ``wci_stim`` runs from ``strategy_i`` through the period of the active strategy and the catch-up
-compare of every channel to the first stage of the comparator tree.
+of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. Every row was taken on the current RTL. The
+rows of ``wci_pdm``, ``wci_fe``, ``wci_map``, ``wci_env``, ``wci_fft``, ``wci_feat`` and ``wci_stim`` come
+from ``make synth SYN_TOP=wci_<unit>``, and the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``,
+``wci_sel`` and ``wci_link`` from ``syn/report.tcl`` run on the synthesis step of their layouts, which is
+the same flow step.
 
-The record path of ``wci_stim`` made the unit larger. With a three-cycle step, a record FIFO and the checker
-after it, the unit has 29,614 cells against 17,707 for the record path that computed one record at a time.
-Each channel has its own compare and add for the catch-up, and in the synthesis of the whole block 8,696
-of the unit's 29,583 cells are buffers. How the growth splits between the two was not measured. Alone, ``wci_feat`` has 950
-flops, against 952 under Flops per unit in the synthesis of the whole block.
+The effective period of ``wci_stim`` is registered, because the path from ``strategy_i`` through the
+period select and the catch-up compare of every channel had only 0.154 ns of setup slack after global
+routing in a layout of the unit alone. Before the register the worst input path of the unit alone had
+2.447 ns of slack, and it now runs from the pulse width in ``cfg_i`` through the pulse length to the
+earliest start of the scheduler. The record path made the unit larger. With a three-cycle step, a record
+FIFO and the checker after it, the unit alone has 29,284 cells against 17,707 for the record path that
+computed one record at a time. In the synthesis of the whole block it has 22,757 cells, 3,290 of them
+buffers, against 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
+has 950 flops, against 952 under Flops per unit in the synthesis of the whole block.
 
 .. list-table::
    :header-rows: 1
@@ -469,12 +471,12 @@ flops, against 952 under Flops per unit in the synthesis of the whole block.
      - 9.168
      - 4.732
    * - ``wci_stim``
-     - 29,614
-     - 2,571
-     - 7.846
-     - 2.447
-     - 9.013
-     - 4.837
+     - 29,284
+     - 2,587
+     - 8.235
+     - 4.624
+     - 8.241
+     - 5.013
    * - ``wci_link``
      - 3,288
      - 742

@@ -77,7 +77,7 @@ unit of both builds, each checked by `make pnr-report`), `make gl-test` and `mak
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
 
-The block has about 146,000 cells, past the 40,000 cells that one layout in the flow can take, so it is
+The block has about 154,000 cells, past the 40,000 cells that one layout in the flow can take, so it is
 laid out unit by unit from one `syn/config.mk` and `syn/constraint.sdc`. The paths between units are
 timed by `make synth` of the whole block.
 
@@ -102,8 +102,8 @@ units of the small build (see the known issues).
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame. The third interval of the small build was not reached (see the known issues) | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval` |
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.18 ns large, +3.85 ns small | `synth` |
-| Cells, flops and area, large build | | 160,891 cells, 25,194 flops, 2.73 mm2 plus 0.78 mm2 of SRAM | `synth` |
-| Cells and flops, small build | | 156,951 cells, 32,629 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
+| Cells, flops and area, large build | | 153,809 cells, 25,210 flops, 2.67 mm2 plus 0.78 mm2 of SRAM | `synth` |
+| Cells and flops, small build | | 154,978 cells, 32,645 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: 11 of 12 units pass, wci_stim was still in detailed routing on the rebuilt RTL. Small build: wci_arb, wci_link, wci_pdm, wci_fe and wci_stim pass and wci_fft is the netlist of the large build (`synth SYN_TOP=wci_fft` in both builds), wci_ctl was still in detailed routing, and wci_sel, wci_feat, wci_map, wci_env and wci_tree were not started. Nine of the passing layouts were made with the platform's routing tracks, before `syn/make_tracks.tcl` (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | the large build passes e2e-hop16 on the netlist with the rebuilt wci_stim (traces equal over 4,745,352 cycles). e2e-small and telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) passed on the netlists before the rebuild and were not repeated | `gl-test`, `gl-test GL_TEST=telemetry` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists with the rebuilt wci_stim, over 16,000 cycles after release | `gl-reset` |
