@@ -951,10 +951,11 @@ electrode from the first change on, and the implant model rejected the records t
 replayed bits reach its check. Building the gate-level testbench takes 15 to 20 minutes and each run 2
 to 5 minutes on a loaded machine.
 
-After the record path of ``wci_stim`` was rebuilt, e2e-hop16 of the large build was run again, on a
-netlist from ``make synth`` of the current RTL, and it passed with the figures of the table. The other
-three rows of the table come from the netlists before the rebuild. The reset check below was repeated on
-the netlists of the current RTL in both builds, with the same results.
+After the effective period of ``wci_stim`` was registered, e2e-hop16 of the large build and e2e-small of
+the small build were run again, on netlists from ``make synth`` of the current RTL, and both passed with
+the figures of the table. The two telemetry rows come from the netlists before the record path of
+``wci_stim`` was rebuilt. The reset check below was repeated on the netlists of the current RTL in both
+builds, with the same results.
 
 .. list-table::
    :header-rows: 1

@@ -105,8 +105,8 @@ units of the small build (see the known issues).
 | Cells, flops and area, large build | | 153,809 cells, 25,210 flops, 2.67 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 154,978 cells, 32,645 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: 11 of 12 units pass, wci_stim was still in detailed routing on the rebuilt RTL. Small build: wci_arb, wci_link, wci_pdm, wci_fe and wci_stim pass and wci_fft is the netlist of the large build (`synth SYN_TOP=wci_fft` in both builds), wci_ctl was still in detailed routing, and wci_sel, wci_feat, wci_map, wci_env and wci_tree were not started. Nine of the passing layouts were made with the platform's routing tracks, before `syn/make_tracks.tcl` (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | the large build passes e2e-hop16 on the netlist with the rebuilt wci_stim (traces equal over 4,745,352 cycles). e2e-small and telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) passed on the netlists before the rebuild and were not repeated | `gl-test`, `gl-test GL_TEST=telemetry` |
-| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists with the rebuilt wci_stim, over 16,000 cycles after release | `gl-reset` |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL. telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) passed on the netlists before the record path of wci_stim was rebuilt and was not repeated | `gl-test`, `gl-test GL_BUILD=small`, `gl-test GL_TEST=telemetry` |
+| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
 | Mutants | 30 rows, 15 of them control, at most two waived | 26 killed, 2 waived as proven equivalent, 2 equivalent survivors (m32, m33) listed as known issues | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
