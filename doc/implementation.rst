@@ -504,12 +504,14 @@ other units of this set ran in a copy whose ``rtl/`` folder held the RTL of the 
 continued from their global routing in the same copy. These layouts were not repeated with the new
 tracks.
 
-The second set was made with ``syn/make_tracks.tcl``, three at a time with two threads each, in two
-copies. The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose
-``rtl/`` folder differs from the current tree only in the files of ``wci_stim`` (``rtl/stim``, its types
-in the package and its entries in ``rtl/wci_common.f``), which these units do not instantiate. The
-small-build units ran in a copy whose ``rtl/`` folder and flow files equal those of the current tree.
-No layout of the second set was stopped or continued.
+The second set was made with ``syn/make_tracks.tcl``, three at a time with two or three threads each,
+in several copies. The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy
+whose ``rtl/`` folder differs from the current tree only in the files of ``wci_stim`` (``rtl/stim``, its
+types in the package and its entries in ``rtl/wci_common.f``), which these units do not instantiate. The
+small-build units ran in copies whose ``rtl/`` folder differs from the current tree only in the register
+of the effective period in ``wci_stim``. The small-build ``wci_sel`` was stopped once in detailed
+routing and continued from its global routing in the same work folder. No other layout of the second set
+was stopped or continued.
 
 ``make synth SYN_TOP=wci_fft`` writes the same netlist in both builds (byte for byte, with equal
 constraints), so the large-build layout of ``wci_fft`` serves the small build as well.
@@ -631,11 +633,11 @@ Small build
      - +1.215 / +5.675
      - +0.379 / +0.175
      - pass
-   * - ``wci_stim``
-     - 20,132
-     - 875,591
-     - +0.566 / +4.592
-     - +0.447 / +0.173
+   * - ``wci_sel``
+     - 12,097
+     - 575,724
+     - +2.649 / +4.648
+     - +0.387 / +0.191
      - pass
 
 The rows from ``wci_pdm`` on belong to the second set.
@@ -644,15 +646,24 @@ In every passing layout all nets are routed, the router reports no DRC violation
 slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
 +0.03 ns after global routing in an earlier run with the platform's tracks.
 
-The layout of ``wci_stim`` in the large build was started on the rebuilt RTL and was still in detailed
-routing when these figures were taken, in its third router iteration with about 12,000 violations. After
-global routing, with parasitics estimated from the global routes and the worst of both corners, it had
-+0.154 ns of setup and +0.206 ns of hold slack (26,769 instances). Its worst setup path starts at
-``strategy_i``, under the input delay of a unit laid out alone, and runs through the period of the
-active strategy and the catch-up compare of every channel to the scheduler state. The small-build
-``wci_ctl`` was in detailed routing as well, and ``wci_sel``, ``wci_feat``, ``wci_map``, ``wci_env`` and
-``wci_tree`` of the small build had not been started. A run that was cut short is continued from its last finished stage with the same ``make
-pnr-unit`` command in its work folder.
+The effective period of ``wci_stim`` was registered after a layout of the large-build unit had only
++0.154 ns of setup slack after global routing, on the path from ``strategy_i`` through the period select
+and the catch-up compare of every channel (Units alone). That run was cut short in its third router
+iteration with about 12,000 violations, and its work folder was not kept, so it could not be continued.
+A layout of the small-build ``wci_stim`` on the RTL before the register passed (20,132 instances, setup
+slack +0.566 / +4.592 ns, hold slack +0.447 / +0.173 ns) and no longer counts.
+
+Both ``wci_stim`` layouts were started again on the current RTL, in a copy equal to the current tree.
+After global routing the large build had +0.10 ns of setup slack at the worst corner, with parasitics
+estimated from the global routes. Its worst path runs from ``link_req_i`` to ``busy_o`` through the unit,
+under the input and the output delay of a unit laid out alone, and carries three hold-repair delay cells
+on the input. The router reported 17,669 violations after its first iteration and 10,692 after its
+second, and both ``wci_stim`` layouts were still in detailed routing when these figures were taken. The
+small-build ``wci_ctl`` was in detailed routing as well, where the antenna repair after the clean route
+left a few violations for further iterations. ``wci_feat`` of the small build had been started, and
+``wci_env``, ``wci_map`` and ``wci_tree`` of the small build had not. A run that was cut short is
+continued from its last finished stage with the same ``make pnr-unit`` command in its work folder, when
+that folder is kept.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
 units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
@@ -861,9 +872,9 @@ layouts at a time with two threads each.
      - 19 min
 
 The rebuilt ``wci_stim`` starts from more violations. The small build (20,132 instances) finished in
-102 minutes, and the large build still had about 12,000 violations in its third iteration after almost
-two hours. Whether a second cause adds to the
-violations of these larger units was not examined.
+102 minutes before the period was registered. The large build, with the register, had 17,669 violations
+after its first router iteration, which took 33 minutes with three threads. Whether a second cause adds
+to the violations of these larger units was not examined.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
@@ -1028,8 +1039,8 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* A finished layout of ``wci_stim`` in the large build, and of ``wci_ctl``, ``wci_sel``, ``wci_feat``,
-  ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build (see Layout).
+* A finished layout of ``wci_stim`` in both builds on the registered period, and of ``wci_ctl``,
+  ``wci_feat``, ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build (see Layout).
 * The layouts of the first set again with ``syn/make_tracks.tcl``, so that every layout comes from the
   current flow files.
 * Routed hold timing of the unfinished units. Synthesis times setup only, with ideal clocks, so hold at
