@@ -509,8 +509,8 @@ in several copies. The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``
 whose ``rtl/`` folder differs from the current tree only in the files of ``wci_stim`` (``rtl/stim``, its
 types in the package and its entries in ``rtl/wci_common.f``), which these units do not instantiate. The
 small-build units ran in copies whose ``rtl/`` folder differs from the current tree only in the register
-of the effective period in ``wci_stim``. The small-build ``wci_sel`` was stopped once in detailed
-routing and continued from its global routing in the same work folder. No other layout of the second set
+of the effective period in ``wci_stim``. The small-build ``wci_sel`` and ``wci_ctl`` were stopped once
+in detailed routing and continued from their global routing in the same work folders. No other layout of the second set
 was stopped or continued.
 
 ``make synth SYN_TOP=wci_fft`` writes the same netlist in both builds (byte for byte, with equal
@@ -639,6 +639,12 @@ Small build
      - +2.649 / +4.648
      - +0.387 / +0.191
      - pass
+   * - ``wci_ctl``
+     - 9,808
+     - 481,275
+     - +2.465 / +5.101
+     - +0.316 / +0.181
+     - pass
 
 The rows from ``wci_pdm`` on belong to the second set.
 
@@ -658,9 +664,8 @@ After global routing the large build had +0.10 ns of setup slack at the worst co
 estimated from the global routes. Its worst path runs from ``link_req_i`` to ``busy_o`` through the unit,
 under the input and the output delay of a unit laid out alone, and carries three hold-repair delay cells
 on the input. The router reported 17,669 violations after its first iteration and 10,692 after its
-second, and both ``wci_stim`` layouts were still in detailed routing when these figures were taken. The
-small-build ``wci_ctl`` was in detailed routing as well, where the antenna repair after the clean route
-left a few violations for further iterations. ``wci_feat`` of the small build had been started, and
+second, and both ``wci_stim`` layouts were still in detailed routing when these figures were taken.
+``wci_feat`` of the small build had been started, and
 ``wci_env``, ``wci_map`` and ``wci_tree`` of the small build had not. A run that was cut short is
 continued from its last finished stage with the same ``make pnr-unit`` command in its work folder, when
 that folder is kept.
@@ -964,8 +969,8 @@ to 5 minutes on a loaded machine.
 
 After the effective period of ``wci_stim`` was registered, e2e-hop16 of the large build and e2e-small of
 the small build were run again, on netlists from ``make synth`` of the current RTL, and both passed with
-the figures of the table. The two telemetry rows come from the netlists before the record path of
-``wci_stim`` was rebuilt. The reset check below was repeated on the netlists of the current RTL in both
+the figures of the table, and so did telemetry of the large build. The telemetry row of the small build
+comes from the netlist before the record path of ``wci_stim`` was rebuilt. The reset check below was repeated on the netlists of the current RTL in both
 builds, with the same results.
 
 .. list-table::
@@ -1039,8 +1044,8 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* A finished layout of ``wci_stim`` in both builds on the registered period, and of ``wci_ctl``,
-  ``wci_feat``, ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build (see Layout).
+* A finished layout of ``wci_stim`` in both builds on the registered period, and of ``wci_feat``,
+  ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build (see Layout).
 * The layouts of the first set again with ``syn/make_tracks.tcl``, so that every layout comes from the
   current flow files.
 * Routed hold timing of the unfinished units. Synthesis times setup only, with ideal clocks, so hold at
