@@ -664,7 +664,9 @@ After global routing the large build had +0.10 ns of setup slack at the worst co
 estimated from the global routes. Its worst path runs from ``link_req_i`` to ``busy_o`` through the unit,
 under the input and the output delay of a unit laid out alone, and carries three hold-repair delay cells
 on the input. The router reported 17,669 violations after its first iteration and 10,692 after its
-second, and both ``wci_stim`` layouts were still in detailed routing when these figures were taken.
+second. The small build had +2.10 ns after global routing on the same path and 12,701 violations after
+its first router iteration. Both were stopped in detailed routing, the large build in its third
+iteration, because neither could finish in the time left and their work folders were not kept.
 ``wci_feat`` of the small build had been started, and
 ``wci_env``, ``wci_map`` and ``wci_tree`` of the small build had not. A run that was cut short is
 continued from its last finished stage with the same ``make pnr-unit`` command in its work folder, when
