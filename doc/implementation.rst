@@ -971,8 +971,7 @@ to 5 minutes on a loaded machine.
 
 After the effective period of ``wci_stim`` was registered, e2e-hop16 of the large build and e2e-small of
 the small build were run again, on netlists from ``make synth`` of the current RTL, and both passed with
-the figures of the table, and so did telemetry of the large build. The telemetry row of the small build
-comes from the netlist before the record path of ``wci_stim`` was rebuilt. The reset check below was repeated on the netlists of the current RTL in both
+the figures of the table, and so did telemetry in both builds. The reset check below was repeated on the netlists of the current RTL in both
 builds, with the same results.
 
 .. list-table::

@@ -105,7 +105,7 @@ register, and of four more units of the small build (see the known issues).
 | Cells, flops and area, large build | | 153,809 cells, 25,210 flops, 2.67 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 154,978 cells, 32,645 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: 11 of 12 units pass, wci_stim was stopped in detailed routing on the registered period. Small build: wci_arb, wci_link, wci_pdm, wci_fe, wci_sel and wci_ctl pass and wci_fft is the netlist of the large build (`synth SYN_TOP=wci_fft` in both builds). wci_stim was stopped in detailed routing, wci_feat had been started, and wci_map, wci_env and wci_tree were not started. Nine of the passing layouts were made with the platform's routing tracks, before `syn/make_tracks.tcl` (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL, and so does telemetry of the large build (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed). telemetry of the small build passed on the netlist before the record path of wci_stim was rebuilt | `gl-test`, `gl-test GL_BUILD=small`, `gl-test GL_TEST=telemetry` |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL, and so does telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) | `gl-test`, `gl-test GL_BUILD=small`, `gl-test GL_TEST=telemetry` (both builds) |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
 | Mutants | 30 rows, 15 of them control, at most two waived | 26 killed, 2 waived as proven equivalent, 2 equivalent survivors (m32, m33) listed as known issues | `mutants` |
