@@ -510,7 +510,6 @@ class Checker:
         self.tree_history = getattr(self, "tree_history", [])
         self.sel_history = getattr(self, "sel_history", [])
         self.link_history = getattr(self, "link_history", [])
-        self.taken_frames = getattr(self, "taken_frames", [])
         self.stim_frames = getattr(self, "stim_frames", [])
         self.map_history = getattr(self, "map_history", {})
 
@@ -969,19 +968,18 @@ class Checker:
             near = [c for c in self.lockout_clears if cycle <= c <= cycle + 20]
             r.expect("stim", not near, "clear_lockout written at %d while the ceiling of the frame of the slot at "
                      "%d is sampled, the order is undecided" % (near[0] if near else 0, cycle))
-            self.take_cycles = []
-            self.taken_frames.append((cycle, self.stim.skips, records[:-1], self.fault, self.take_cycles))
             due = {entry[0]: entry[3] for entry in self.stim.selection.values() if entry[2]}
             for record in records:
                 if record[1] and record[2] in due:
                     self.count("zc_pulses")
                     self.count("zc_on_time", int(record[6] == due[record[2]]))
             self.pulse_expect = list(records)
+            self.take_cycles = []
             self.stim_frames.append({"slot": cycle, "take": cycle + 1, "hop": hop, "records": records[:-1],
                                      "ceiling": self.stim.frame_ceiling, "skips": self.stim.skips,
                                      "carried": self.stim.carried_in, "active": self.stim.active,
                                      "steps": list(self.stim.steps), "ramp": self.stim.ramp_step,
-                                     "handoffs": []})
+                                     "fault": self.fault, "handoffs": [], "kept_cycles": self.take_cycles})
             self.take_records = []
             self.take_frame = {"cycle": cycle, "hop": hop}
         # frame sent in this slot
@@ -1613,12 +1611,12 @@ def check_backlog(checker, results):
     # The presence bit of record i is loaded at the end of cycle slot + 32 (31 + 40 i), and the link
     # must already hold the record in that cycle.
     late, lost, backlogged = [], [], []
-    steps = {frame["slot"]: frame["steps"] for frame in checker.stim_frames}
-    for slot, skips, records, fault, handed in checker.taken_frames:
-        expected = sum(1 for r in records if r[1] and not (fault >> r[2]) & 1)
-        if expected and max(steps.get(slot) or [0]) >= BACKLOG_PERIODS:
-            backlogged.append((slot, skips))
-        for index, cycle in enumerate(handed):
+    for frame in checker.stim_frames:
+        slot = frame["slot"]
+        expected = sum(1 for r in frame["records"] if r[1] and not (frame["fault"] >> r[2]) & 1)
+        if expected and max(frame["steps"] or [0]) >= BACKLOG_PERIODS:
+            backlogged.append((slot, frame["skips"]))
+        for index, cycle in enumerate(frame["kept_cycles"]):
             if cycle >= slot + 32 * (31 + 40 * index):
                 late.append((slot, index, cycle - slot))
                 break
@@ -1626,12 +1624,12 @@ def check_backlog(checker, results):
         if sent is not None and len(sent["records"]) < expected:
             lost.append((slot, expected - len(sent["records"])))
 
-    most = max((frame[1] for frame in checker.taken_frames), default=0)
+    most = max((frame["skips"] for frame in checker.stim_frames), default=0)
     periods = max((max(frame["steps"] or [0]) for frame in checker.stim_frames), default=0)
     results.figure("scheduler backlog: %d taken frames, %d with a step of at least %d catch-up periods (largest "
                    "%d), at most %d pulses skipped between the previous record and the first record of a frame, "
                    "%d with a record handed over after its presence bit was due, %d frames lost %d records" % (
-                       len(checker.taken_frames), len(backlogged), BACKLOG_PERIODS, periods, most, len(late),
+                       len(checker.stim_frames), len(backlogged), BACKLOG_PERIODS, periods, most, len(late),
                        len(lost), sum(n for _, n in lost)))
     results.expect("stim", backlogged, "no frame with records had a step of %d catch-up periods, the case was "
                    "not reached" % BACKLOG_PERIODS)
