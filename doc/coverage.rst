@@ -138,10 +138,8 @@ Results
 =======
 
 The figures below come from ``make coverage`` after a complete ``make test`` in a clean clone, in which
-all 60 tests passed (12 unit tests, 43 top-level tests and 5 gates-open comparisons). The merge read 94
-data files. The first ``make coverage`` of that run failed, because the exclusion list still named the
-default item of a case that the rebuilt ``wci_stim`` no longer has. The figures are from a second run in
-the same clone after the list was corrected as below.
+all 62 tests passed (12 unit tests, 45 top-level tests and 5 gates-open comparisons). The merge read 96
+data files.
 
 .. list-table::
    :header-rows: 1
@@ -207,9 +205,9 @@ the same clone after the list was corrected as below.
      - 84 / 84
      - 100.0%
    * - stim
-     - 387 / 388
+     - 392 / 393
      - 99.7%
-     - 168 / 168
+     - 170 / 170
      - 100.0%
    * - top
      - 5 / 5
@@ -222,9 +220,9 @@ the same clone after the list was corrected as below.
      - 48 / 48
      - 100.0%
    * - All of ``rtl/``
-     - 3,116 / 3,133
+     - 3,121 / 3,138
      - 99.5%
-     - 956 / 960
+     - 958 / 962
      - 99.6%
 
 Eight lines were excluded. Both targets are met for the RTL as a whole and for every unit on its own.
