@@ -645,6 +645,12 @@ Small build
      - +2.465 / +5.101
      - +0.316 / +0.181
      - pass
+   * - ``wci_feat``
+     - 12,669
+     - 518,054
+     - +2.537 / +5.148
+     - +0.469 / +0.194
+     - pass
 
 The rows from ``wci_pdm`` on belong to the second set.
 
@@ -667,8 +673,7 @@ on the input. The router reported 17,669 violations after its first iteration an
 second. The small build had +2.10 ns after global routing on the same path and 12,701 violations after
 its first router iteration. Both were stopped in detailed routing, the large build in its third
 iteration, because neither could finish in the time left and their work folders were not kept.
-``wci_feat`` of the small build had been started, and
-``wci_env``, ``wci_map`` and ``wci_tree`` of the small build had not. A run that was cut short is
+``wci_env``, ``wci_map`` and ``wci_tree`` of the small build were not started. A run that was cut short is
 continued from its last finished stage with the same ``make pnr-unit`` command in its work folder, when
 that folder is kept.
 
@@ -1045,8 +1050,8 @@ Not run
 
 The following steps were not run, and a release still needs them:
 
-* A finished layout of ``wci_stim`` in both builds on the registered period, and of ``wci_feat``,
-  ``wci_map``, ``wci_env`` and ``wci_tree`` of the small build (see Layout).
+* A finished layout of ``wci_stim`` in both builds on the registered period, and of ``wci_map``,
+  ``wci_env`` and ``wci_tree`` of the small build (see Layout).
 * The layouts of the first set again with ``syn/make_tracks.tcl``, so that every layout comes from the
   current flow files.
 * Routed hold timing of the unfinished units. Synthesis times setup only, with ideal clocks, so hold at
