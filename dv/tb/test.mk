@@ -44,7 +44,7 @@ TOP_LIST := \
 	stim-worst-frame:large:1050000 \
 	stim-worst-frame-small:small:1050000 \
 	stim-kept-interval:large:950000 \
-	stim-kept-interval-small:small:1050000 \
+	stim-kept-interval-small:small:920000 \
 	stim-hop-change:large:920000 \
 	stim-clear-ramp:large:1200000 \
 	telemetry:large:5000000 \

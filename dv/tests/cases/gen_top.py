@@ -494,12 +494,12 @@ def period_words(period):
     return sum(period << (16 * s) for s in range(8))
 
 
-def t_stim_kept_interval(test, min_gap=13, period=0, wait_ms=8, final_period=None):
+def t_stim_kept_interval(test, width=24, min_gap=13, period=0, wait_ms=8, change=None, tail_ms=5.5):
     # Every channel drives electrode 0 and is due about once per budget spacing. A pulse with its minimum
     # gap takes a little longer (65 ticks at the defaults), so every step at hop 32 catches the channels
     # up by one or two periods.
     electrode = 0
-    standard_setup(test, hop=32, all_channel=True, width=24, gap=4, min_gap=min_gap,
+    standard_setup(test, hop=32, all_channel=True, width=width, gap=4, min_gap=min_gap,
                    electrode_map=[electrode] * test.build.channel_count)
     test.field("map", "base_level", 0)
     test.field("stim", "period", period_words(period))
@@ -510,29 +510,37 @@ def t_stim_kept_interval(test, min_gap=13, period=0, wait_ms=8, final_period=Non
     test.audio(concat(silence(0.002), speech_mix(test, (wait_ms + 4.5) / 1000, 0.3)))
     test.wait_ms(wait_ms)
 
-    if final_period is not None:
-        test.mark("period")
-        test.field("stim", "period", period_words(final_period))
-        test.flush("stim")
-        test.commit()
-
     # The open answer completes about 13 ticks into the frame after the request, while wci_link holds
     # that frame's first record, so every later record is skipped.
     test.mark("fault")
     test.cmd("impedance %d 30000" % electrode)
     test.cmd("answer_into_frame 16")
     test.write(regs.ADDR["CTRL"], regs.CTRL_TELEMETRY | (electrode << 8))
-    test.wait_ms(5.5)
+
+    if change is not None:
+        gap, final_period, delay_ms = change
+        test.wait_ms(delay_ms)
+        test.mark("change")
+        test.field("stim", "gap", gap)
+        test.field("stim", "period", period_words(final_period))
+        test.flush("stim")
+        test.commit()
+
+    test.wait_ms(tail_ms)
     test.setup["checks"] += ["chain", "no_drop", "records", "record_timing", "kept_interval"]
 
 
 def t_stim_kept_interval_small(test):
-    # A pulse with its gap takes 141 ticks, so the earliest start moves 15.7 ticks past the final period
-    # of 125.31 ticks at every step. Four frames at 271.06 ticks first spread the channels over that
-    # period, and from then on nearly every step catches up two periods. The answer lands in the second
-    # frame at the final period, whose first pulse starts 22 ticks into the window, so it holds 29 pulses.
-    # A frame that starts after 51 ticks holds 28 and stays below three quarters of the bound.
-    t_stim_kept_interval(test, min_gap=89, period=4337, wait_ms=9.25, final_period=2005)
+    # At a period of 240 ticks a pulse is placed every 125 ticks, and the channels keep their staggers
+    # modulo that period. An interphase gap of 29 and period 0 committed next make a pulse and its gap
+    # 142 ticks against a period of 125, so the first frame under them holds 29 pulses and nearly every
+    # step catches up two periods, however many frames at 240 ticks came before. Later frames hold 28
+    # and stay below three quarters of the bound.
+    # The request is written halfway between two slots and the commit halfway between the next two
+    # boundaries, so the answer lands in the first frame after the change. The run must still last 200
+    # PDM periods for the decimator check.
+    t_stim_kept_interval(test, width=50, min_gap=13, period=3840, wait_ms=7.45, change=(29, 0, 1.96),
+                         tail_ms=3.6)
 
 
 def t_stim_hop_change(test):
