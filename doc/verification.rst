@@ -349,12 +349,16 @@ comparison and test-specific check passed.
      - Presence bit to the next kept record
    * - stim-kept-interval-small
      - small
-     - stim-kept-interval in the small build with spacing 125 and minimum gap 89, so a pulse and its gap
-       take 141 ticks. Four frames at a period of 4,337 (271.06 ticks) spread the channels over the
-       period of 2,005 (125.31 ticks) that is committed next, and from then on nearly every step catches
-       up two periods. The request is written after that commit, so the answer lands in the second frame
-       at the new period, which starts 22 ticks into its window and holds 29 records. A frame with 28
-       records reaches at most 127 cycles. The test fails when no kept record is followed by at least
+     - stim-kept-interval in the small build with spacing 125, phase width 50 and a period of 3,840
+       (240 ticks) for four frames, in which a pulse is placed every 125 ticks and the channels keep
+       their staggers modulo the period. An interphase gap of 29 and period 0 are then committed, so a
+       pulse and its gap take 142 ticks against a period of 125 ticks. The first frame under them holds
+       29 records and nearly every step catches up two periods, whatever the number of frames at 240
+       ticks before it, and the reference model gives 131 cycles from the first presence bit to the
+       terminator. Later frames hold 28 records and reach at most 126 cycles. The request is written
+       halfway between the third and fourth slots and the commit halfway between the next two
+       boundaries, so the request goes out with the fourth frame and the answer lands in the fifth, the
+       first after the change. The test fails when no kept record is followed by at least
        three quarters of the bound (128 of 170 cycles) to the next kept record or the terminator
      - Presence bit to the next kept record, small build
    * - stim-hop-change
