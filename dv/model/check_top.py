@@ -962,14 +962,22 @@ class Checker:
                 self.stim.pending_violations, cycle))
             while self.stim.pending_violations:
                 self.stim.violation()
+        # the clear command is high in the cycle in which its write is logged, and a clear before the slot
+        # cycle has already acted
+        clear = min((c - (cycle + 1) for c in self.lockout_clears if c >= cycle), default=None)
         records = self.stim.slot(window, take, drop and slot_frame, frame_id, stim, period, n_ticks,
-                                 self.config.limit_active, stim["ramp_frames"])
+                                 self.config.limit_active, stim["ramp_frames"], clear)
         if records is not None:
-            # the ceiling of the frame is sampled up to 17 cycles after the take, and the model takes it at
-            # the take, so a clear of the lockout in between is left undecided
-            near = [c for c in self.lockout_clears if cycle <= c <= cycle + 20]
-            r.expect("stim", not near, "clear_lockout written at %d while the ceiling of the frame of the slot at "
-                     "%d is sampled, the order is undecided" % (near[0] if near else 0, cycle))
+            # A clear in the slot cycle meets the step of the slot, and one in the sample cycle meets the
+            # sample. The interface specification orders neither, so the frames where the order shows are
+            # left undecided.
+            live = stim["enable"] and n_ticks + window >= model.HOLDOFF_TICKS
+            r.expect("stim", not (clear == -1 and self.stim.state == "locked" and live),
+                     "clear_lockout written in the slot cycle %d, which finds the checker locked, the order is "
+                     "undecided" % cycle)
+            r.expect("stim", not (clear == self.stim.sample and self.stim.active and self.stim.ceiling < 255),
+                     "clear_lockout written at %d, the cycle in which the ceiling of the frame of the slot at %d "
+                     "is sampled, the order is undecided" % (cycle + 1 + self.stim.sample, cycle))
             due = {entry[0]: entry[3] for entry in self.stim.selection.values() if entry[2]}
             for record in records:
                 if record[1] and record[2] in due:
@@ -977,7 +985,8 @@ class Checker:
                     self.count("zc_on_time", int(record[6] == due[record[2]]))
             self.pulse_expect = list(records)
             self.stim_frames.append({"slot": cycle, "take": cycle + 1, "hop": hop, "records": records[:-1],
-                                     "ceiling": self.stim.frame_ceiling, "skips": self.stim.skips,
+                                     "ceiling": self.stim.frame_ceiling, "slot_ceiling": self.stim.ceiling,
+                                     "sample": self.stim.sample, "skips": self.stim.skips,
                                      "carried": self.stim.carried_in, "active": self.stim.active,
                                      "steps": list(self.stim.steps), "ramp": self.stim.ramp_step,
                                      "fault": self.fault, "handoffs": []})

@@ -339,6 +339,11 @@ def map_code(level, cfg, tables, strategy, electrode_count, strategies):
 
 # stim
 
+# cycles from the take to the ceiling sample, and the extra cycles of a ramp step's ceiling
+CEILING_SAMPLE = 1
+CEILING_RAMP_CYCLES = 16
+
+
 class Scheduler:
     def __init__(self, channels, spacing_min):
         self.channels = channels
@@ -366,6 +371,7 @@ class Scheduler:
         self.skips_since_record = 0
         self.carried_in = 0
         self.frame_ceiling = 255
+        self.sample = CEILING_SAMPLE
         self.steps = []
         self.ramp_step = False
         self.active = False
@@ -399,8 +405,9 @@ class Scheduler:
             self.state = "ramp"
             self.j = 0
 
-    def slot(self, window, take, drop, frame_id, cfg, period, n_ticks, limits, ramp_frames):
-        """One slot; returns the records handed to the link for a take (terminator included)."""
+    def slot(self, window, take, drop, frame_id, cfg, period, n_ticks, limits, ramp_frames, clear=None):
+        """One slot; returns the records handed to the link for a take (terminator included). clear is
+        the cycle of the next clear_lockout command counted from the take, or None."""
         spacing = max(cfg["spacing"], self.spacing_min)
         self.ramp_step = False
         if self.state == "ramp":
@@ -433,7 +440,9 @@ class Scheduler:
         if not take:
             return None
         self.ready = False
-        self.frame_ceiling = self.ceiling
+        self.sample = CEILING_SAMPLE + (CEILING_RAMP_CYCLES if self.ramp_step else 0)
+        # a clear before the sample cycle gives the whole frame the ceiling of the normal state
+        self.frame_ceiling = 255 if clear is not None and clear < self.sample else self.ceiling
         records = []
         if active:
             records = self._interleave(window, cfg, max(period, 16 * spacing), spacing)
