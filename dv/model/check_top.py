@@ -1858,6 +1858,52 @@ def check_clear_ramp(checker, results):
                        "handed over at %d" % (falls[0], after[0]))
 
 
+# A clear counts as just after the ceiling sample when it lands at most this many cycles after it.
+LATE_CLEAR_CYCLES = 4
+
+
+def check_clear_take(checker, results):
+    """A clear of the lockout between the take of a ramp step and its ceiling sample, whose frame must carry
+    the codes of the normal state, and one just after the sample, whose frame must stay clamped."""
+    marks = marks_of(checker)
+    frames = checker.stim_frames
+    for name, before_sample in (("clear", True), ("clear_late", False)):
+        writes = [c for c in checker.lockout_clears if c > marks[name]]
+        index = max((i for i, frame in enumerate(frames) if writes and frame["take"] <= writes[0]), default=None)
+        if not results.expect("stim", index is not None and 0 < index < len(frames) - 1,
+                              "no frames taken around the clear written after the mark %s" % name):
+            continue
+        previous, frame, following = frames[index - 1:index + 2]
+        place = writes[0] - frame["take"]
+        ceiling = frame["ceiling"]
+        codes = [[record[5] for record in f["records"] if record[1]] for f in (previous, frame, following)]
+        results.figure("clear at the ceiling sample: clear written %d cycles after the take of the slot at %d, "
+                       "ceiling sampled %d cycles after the take, ramp ceiling %d, frame ceiling %d, codes up to %d" % (
+                           place, frame["slot"], frame["sample"], frame["slot_ceiling"], ceiling,
+                           max(codes[1], default=0)))
+        results.expect("stim", frame["ramp"], "the frame of the slot at %d is not a ramp step" % frame["slot"])
+        for f in (previous, frame, following):
+            results.expect("stim", len(f["handoffs"]) == len(f["records"]) + 1,
+                           "the frame of the slot at %d was not handed over whole" % f["slot"])
+        if before_sample:
+            results.expect("stim", 0 <= place < frame["sample"], "the clear lands %d cycles after the take, outside "
+                           "the %d cycles up to the ceiling sample" % (place, frame["sample"]))
+            results.expect("stim", ceiling == 255 and any(code > frame["slot_ceiling"] for code in codes[1]),
+                           "the frame of the slot at %d has no code above the ramp ceiling of %d" % (
+                               frame["slot"], frame["slot_ceiling"]))
+            results.expect("stim", previous["ceiling"] < 255 and previous["ceiling"] in codes[0],
+                           "the frame before the clear has no code clamped to its ceiling of %d" % previous["ceiling"])
+        else:
+            results.expect("stim", frame["sample"] < place <= frame["sample"] + LATE_CLEAR_CYCLES,
+                           "the clear lands %d cycles after the take, not within %d cycles after the ceiling sample "
+                           "at %d" % (place, LATE_CLEAR_CYCLES, frame["sample"]))
+            results.expect("stim", frame["slot_ceiling"] == ceiling < 255 and ceiling in codes[1],
+                           "the frame of the slot at %d has no code clamped to its ceiling of %d" % (
+                               frame["slot"], ceiling))
+            results.expect("stim", following["ceiling"] == 255 and any(code > ceiling for code in codes[2]),
+                           "the frame after the clear has no code above the old ceiling of %d" % ceiling)
+
+
 def check_irq(checker, results):
     """The test's interrupt source was raised while masked, enabled, cleared in IRQ_STATUS and in its unit."""
     name = checker.setup["irq_source"]
@@ -2475,13 +2521,15 @@ def main():
             check_kept_interval(checker, results)
         if "clear_ramp" in checks:
             check_clear_ramp(checker, results)
+        if "clear_take" in checks:
+            check_clear_take(checker, results)
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
                  "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame",
-                 "kept_interval"}
+                 "kept_interval", "clear_take"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

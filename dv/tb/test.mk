@@ -47,6 +47,7 @@ TOP_LIST := \
 	stim-kept-interval-small:small:920000 \
 	stim-hop-change:large:920000 \
 	stim-clear-ramp:large:1200000 \
+	stim-clear-take:large:1200000 \
 	telemetry:large:5000000 \
 	irq-image-error:large:1500000 \
 	irq-fft-overflow:small:1500000 \

@@ -580,6 +580,49 @@ def t_stim_clear_ramp(test):
     test.setup["checks"] += ["chain", "no_drop", "records", "clear_ramp"]
 
 
+def ramp_from_violation(test):
+    # a phase width of 1 trips the checker in the next frame and is repaired at the boundary after
+    test.field("stim", "width", 1)
+    test.flush("stim")
+    test.commit()
+    test.cmd("wait_tick boundary 1")
+    test.cmd("wait_tick slot 1")
+    test.cmd("wait 1000")
+    test.field("stim", "width", 24)
+    test.flush("stim")
+    test.commit()
+
+
+def t_stim_clear_take(test):
+    standard_setup(test, hop=8, select=8)
+    test.field("stim", "period", 0)
+    test.field("stim", "ramp_frames", 4)
+    test.flush("stim")
+    test.commit()
+    test.audio(concat(silence(0.002), speech_mix(test, 0.026, 0.4)))
+    test.wait_ms(12)
+
+    # The third slot after the repair steps the ramp to a ceiling of 63, which is sampled 17 cycles after
+    # the take. The wait_tick returns in the slot cycle or the one after, so the clear lands 8 or 9 cycles
+    # after the take.
+    test.mark("violation")
+    ramp_from_violation(test)
+    test.cmd("wait_tick slot 3")
+    test.cmd("wait 7")
+    test.mark("clear")
+    test.write(regs.ADDR["CLEAR"], regs.CLEAR_LOCKOUT)
+
+    # a second ramp, cleared 18 or 19 cycles after the take of the step to 63
+    test.mark("violation_late")
+    ramp_from_violation(test)
+    test.cmd("wait_tick slot 3")
+    test.cmd("wait 17")
+    test.mark("clear_late")
+    test.write(regs.ADDR["CLEAR"], regs.CLEAR_LOCKOUT)
+    test.wait_ms(1)
+    test.setup["checks"] += ["chain", "no_drop", "records", "record_timing", "clear_take"]
+
+
 def telemetry_reads(test):
     for name in ("FAULT", "COMPLIANCE", "STATUS", "TELEMETRY", "IRQ_STATUS"):
         test.cmd("readlog %04x" % regs.ADDR[name])
@@ -920,6 +963,7 @@ TESTS = {
     "stim-kept-interval-small": (t_stim_kept_interval_small, 47),
     "stim-hop-change": (t_stim_hop_change, 40),
     "stim-clear-ramp": (t_stim_clear_ramp, 44),
+    "stim-clear-take": (t_stim_clear_take, 48),
     "telemetry": (t_telemetry, 33),
     "irq-image-error": (t_irq_image_error, 35),
     "irq-fft-overflow": (t_irq_overflow, 36),
