@@ -155,7 +155,7 @@ state, so a mismatch names the unit that produced it.
      - Mapped records
    * - Scheduler and checker
      - Timers, rebase, interleaver with the catch-up of every selected channel, code clamp under the
-       ceiling at the take, checker, ramp and lockout, hold-off
+       ceiling sampled when the interleaver starts, checker, ramp and lockout, hold-off
      - Pulse records on the handoff to wci_link, violation events
    * - Link
      - Slot decision, keepalive count, sequence, restart, hop, fault skip
@@ -173,6 +173,16 @@ interface specification places the check at the output of the record FIFO (secti
 a clear of the lockout can fall between the take and the check. The events must come in the frame of their
 records, before the next slot, and the test fails as undecided when one lies within 2 cycles of a CLEAR
 write with the lockout bit, where the order of the two is not known from the ports.
+
+The clamp of the model uses the ceiling in force in the cycle after the take, or 17 cycles after the take
+at a slot that steps a ramp, when the new ceiling has been computed (Washoe-CI interface specification,
+section Record timing). A CLEAR write with the lockout bit gives ``clear_lockout`` in the cycle after the edge
+that ends the access, which is the cycle in which the testbench logs the write. The model gives the frame
+a ceiling of 255 when that cycle comes before the sample, and the ceiling of the slot otherwise. The
+specification orders neither a clear in the slot cycle against the step of that slot nor a clear in the
+sample cycle against the sample. The test therefore fails as undecided on a clear in the slot cycle of a
+slot that finds the checker locked, and on a clear in the sample cycle of a ramp step, where the order
+would change the frame.
 
 Stimulus
 ========
@@ -379,6 +389,17 @@ comparison and test-specific check passed.
        has no code above it, or when ``status_lockout_o`` is not high at the clear and low before the next
        handoff
      - Ceiling held from the take, clear in mid-frame
+   * - stim-clear-take
+     - large
+     - The setup of stim-clear-ramp with a ramp of 4 slots, entered twice. The first ramp is cleared 8 or 9
+       cycles after the take of its step to a ceiling of 63, before the ceiling is sampled 17 cycles after
+       the take, and the second 18 or 19 cycles after the take of its step to 63, just after the sample.
+       Every code is compared with the model, and the place of each write is reported. The test fails when
+       the first write does not land between the take and the sample or the second within 4 cycles after
+       the sample, when either frame is not a ramp step, when the first frame has no code above 63, when
+       the frame before it has no code at its ceiling of 127, when the second frame has no code at 63, or
+       when the frame after it has no code above 63
+     - Ceiling sampled when the interleaver starts, clear between the take and the sample
    * - telemetry
      - large
      - Round-robin telemetry at hop 8, all-channel, with an open and a shorted electrode, one answer with
