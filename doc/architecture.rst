@@ -155,6 +155,9 @@ nothing have ``present`` low, so an empty frame is a single record.
      - ``wci_tick_t``, ``wci_command_t``, committed configuration, ``wci_cfg_req_t``
      - strobes, held values, request/response
 
+The top connects every unit port to its source by wire, so a unit sees a command of ``command_o`` in the
+cycle in which wci_ctl drives it.
+
 The strategy changes only at a frame start, so every consumer sees one strategy for a whole frame. The
 decision taken from the votes of frame f applies from frame f+1.
 

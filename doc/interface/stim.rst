@@ -254,7 +254,8 @@ high (cycle 0). The record path has these stages:
    * - Window update
      - cycle 0
    * - Start (earliest start of the first step, ceiling sampled)
-     - 1, and up to 16 more while the ceiling of a ramp is computed
+     - 1, or 17 when the slot started a ceiling computation (Checker and
+       lockout)
    * - Interleaver step: catch-up and first tree levels, last tree levels,
        placement with the channel lookup
      - 3, plus 1 for every catch-up cycle
@@ -404,12 +405,22 @@ applies to the frame of that slot. It is 255 in the normal state. The state is
 updated at the slot before the frame is found empty or not, so the slot that
 reaches j = R already carries an empty frame, as does every slot in the locked
 state. A violation in ramp keeps the ramp going.
-``command_i.clear_lockout`` returns to normal with a ceiling of 255 at once,
-and it wins over a violation in the same cycle. The clamp reads the ceiling
-once per frame, when the interleaver starts: in the cycle after the take, or
-at a slot that steps a ramp, when the new ceiling has been computed, at most
-17 cycles after the take. A clear_lockout before that cycle applies to the
-frame. A clear_lockout or a violation after it changes the state and
+``command_i.clear_lockout`` returns to normal with a ceiling of 255 at once.
+A violation changes the state at the edge that starts the cycle in which
+``status_o.violation_event`` is high. A clear_lockout in the cycle before that
+edge wins over the violation, and so does a clear_lockout in the slot cycle
+over the step of the slot.
+
+Whether a frame is empty is decided at the take from the state left by the
+slot, so a clear_lockout in the slot cycle or earlier lets the frame carry
+pulses, and a later one leaves empty a frame whose slot locked the checker.
+The clamp reads the ceiling once per frame, in the cycle in which the
+interleaver starts. That is the cycle after the take, or 17 cycles after the
+take when the slot started a ceiling computation. The computation is started
+at every slot that finds the checker in ramp and does not lock it, even when a
+clear_lockout in the slot cycle returns it to normal, and it takes 16 cycles.
+A clear_lockout before the sample cycle applies to the frame. A clear_lockout
+in the sample cycle or later, and a violation, change the state and
 ``status_o.lockout`` at once but the codes of the next frame only.
 ``status_o.lockout`` is high in ramp and locked.
 ``status_o.stimulating`` is high when enable is 1, ``status_o.lockout`` is
