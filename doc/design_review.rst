@@ -138,7 +138,8 @@ and the unit specifications by working cases through it.
      - medium
      - The clamp reads the ceiling once per frame, when the interleaver starts, and holds it for the
        frame.
-     - ``test-top-stim-clear-ramp``, ``test-stim`` (clear_ramp)
+     - ``test-top-stim-clear-ramp``, ``test-top-stim-clear-take`` (a clear between the take of a ramp step
+       and its ceiling sample, and one after the sample), ``test-stim`` (clear_ramp)
    * - With the checker ahead of the FIFO, a FIFO pointer fault sends a record twice, the pulses overlap,
        and the checker saw the record once.
      - medium
