@@ -397,8 +397,37 @@ same way as a row and is never part of the product.
 ``make test-stim`` in the copy fails. In the first stimulating frame of the inphase case (large build)
 the first two records pass, and the checker replaces each of the seven repeated records that follow by
 a record without a pulse and raises ``violation_event`` for each. The repeats also cost the frame its
-terminator, so the frame was still open at the next boundary, where the testbench stopped. The
-top-level tests were not run on the copy.
+terminator, so the frame was still open at the next boundary, where the testbench stopped.
+
+Two top-level tests of the large build were also run on the copy, each with ``TOP_BATCH=0`` on its own
+simulation. Both pass on the unmodified design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Result on the copy
+     - ``violation_event``
+     - Implant model
+   * - ``test-top-e2e-hop16``
+     - Fails in six checks, stim among them with 13 mismatches. The first stim mismatch is a
+       ``violation_event`` at cycle 225,196 that the scheduler model does not expect, and the next are
+       pulse records without a pulse where the model has the records of electrodes 7, 8, 9 and 14.
+     - Raised six times between cycles 225,196 and 226,488, in the third frame, after the records of
+       electrodes 4, 5 and 6 had passed.
+     - No rule break. It received 3 frames with 3 records, none of them bad.
+   * - ``test-top-stim-worst-frame``
+     - Passes. The port trace, the link log and the monitor log are identical to those of the
+       unmodified design.
+     - Raised 130 times, as on the unmodified design.
+     - No rule break, 48 frames with 17 records as on the unmodified design.
+
+In ``test-top-e2e-hop16`` wci_stim again never offered the terminator of the frame. wci_link closed
+the frame near cycle 227,767 with the three records it had, and its ``underrun_a`` assertion fired. No
+later frame was sent, the remaining 70 frames were dropped, and from near cycle 412,547 on the
+``frame_overrun_a`` assertion of wci_fft failed once a frame. The checker replaced every repeated
+record by a record without a pulse, so the implant model never saw an overlap and does not catch the
+fault on its own. The other top-level tests and the small build were not run on the copy.
 
 Waivers
 =======
