@@ -148,7 +148,8 @@ and the unit specifications by working cases through it.
      - The planted FIFO fault of Mutation testing (section Planted fault), which repeats a record on
        its way to the checker. ``test-stim`` and ``test-top-e2e-hop16`` fail on it through the
        checker, and ``test-top-stim-worst-frame`` passes. The implant model reports no rule break in
-       either top-level test. No other top-level test was run on the fault.
+       either top-level test, because the checker replaces every repeated record by one without a pulse,
+       so no overlap reaches the link. No other top-level test was run on the fault.
    * - Catching every channel up at every step gives the same records within a frame but other timers
        at its end. At hop 4, spacing 63, period 0, width 200, gap 20 and minimum gap 100, channel 9 is
        left at 76 ticks by the old rule and advanced to 517 by the new one. After a dropped frame and a
