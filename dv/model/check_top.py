@@ -962,22 +962,13 @@ class Checker:
                 self.stim.pending_violations, cycle))
             while self.stim.pending_violations:
                 self.stim.violation()
-        # the clear command is high in the cycle in which its write is logged, and a clear before the slot
-        # cycle has already acted
+        # The APB log names the cycle after the edge that ends the write, which is the cycle in which
+        # clear_lockout is high, and the slot is logged in its own cycle. A clear before the slot cycle has
+        # already acted.
         clear = min((c - (cycle + 1) for c in self.lockout_clears if c >= cycle), default=None)
         records = self.stim.slot(window, take, drop and slot_frame, frame_id, stim, period, n_ticks,
                                  self.config.limit_active, stim["ramp_frames"], clear)
         if records is not None:
-            # A clear in the slot cycle meets the step of the slot, and one in the sample cycle meets the
-            # sample. The interface specification orders neither, so the frames where the order shows are
-            # left undecided.
-            live = stim["enable"] and n_ticks + window >= model.HOLDOFF_TICKS
-            r.expect("stim", not (clear == -1 and self.stim.state == "locked" and live),
-                     "clear_lockout written in the slot cycle %d, which finds the checker locked, the order is "
-                     "undecided" % cycle)
-            r.expect("stim", not (clear == self.stim.sample and self.stim.active and self.stim.ceiling < 255),
-                     "clear_lockout written at %d, the cycle in which the ceiling of the frame of the slot at %d "
-                     "is sampled, the order is undecided" % (cycle + 1 + self.stim.sample, cycle))
             due = {entry[0]: entry[3] for entry in self.stim.selection.values() if entry[2]}
             for record in records:
                 if record[1] and record[2] in due:
@@ -1187,11 +1178,10 @@ class Checker:
         if not self.stim.pending_violations:
             self.results.fail("stim", "violation_event at %d, the model refuses no queued record" % cycle)
             return
-        # the clear command reaches wci_stim a cycle after the register write, and wins in a common cycle
-        near = [c for c in self.lockout_clears if abs(cycle - c) <= 2]
-        self.results.expect("stim", not near, "violation_event at %d within 2 cycles of a clear_lockout at %d, "
-                            "the order is undecided" % (cycle, near[0] if near else 0))
-        self.stim.violation()
+        # The event is logged in the cycle in which it is high, so the state moved at the edge that starts
+        # that cycle. A clear logged in the cycle before acted at the same edge and wins, and a later one has
+        # not acted yet.
+        self.stim.violation(cleared=cycle - 1 in self.lockout_clears)
 
     def finish(self):
         r = self.results

@@ -398,16 +398,16 @@ class Scheduler:
         self.ceiling = 255
         self.j = 0
 
-    def violation(self):
+    def violation(self, cleared=False):
         # the state moves when the refused record leaves the FIFO, which the caller times
         self.pending_violations -= 1
-        if self.state == "normal":
+        if self.state == "normal" and not cleared:
             self.state = "ramp"
             self.j = 0
 
     def slot(self, window, take, drop, frame_id, cfg, period, n_ticks, limits, ramp_frames, clear=None):
         """One slot; returns the records handed to the link for a take (terminator included). clear is
-        the cycle of the next clear_lockout command counted from the take, or None."""
+        the cycle of the next clear_lockout command counted from the take (-1 for the slot cycle), or None."""
         spacing = max(cfg["spacing"], self.spacing_min)
         self.ramp_step = False
         if self.state == "ramp":
@@ -417,6 +417,12 @@ class Scheduler:
             else:
                 self.ceiling = (255 * (ramp_frames - self.j)) // ramp_frames
                 self.ramp_step = True
+
+        # A clear in the slot cycle wins over the step, so the frame is not empty. A ramp step still
+        # starts its ceiling computation and delays the sample.
+        if clear == -1:
+            self.clear_lockout()
+
         empty = (not cfg["enable"]) or self.state == "locked" or n_ticks + window < model.HOLDOFF_TICKS
         active = take and not empty
         self.active = active
