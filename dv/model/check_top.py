@@ -1848,13 +1848,9 @@ def check_clear_ramp(checker, results):
                        "handed over at %d" % (falls[0], after[0]))
 
 
-# A clear counts as just after the ceiling sample when it lands at most this many cycles after it.
-LATE_CLEAR_CYCLES = 4
-
-
 def check_clear_take(checker, results):
     """A clear of the lockout between the take of a ramp step and its ceiling sample, whose frame must carry
-    the codes of the normal state, and one just after the sample, whose frame must stay clamped."""
+    the codes of the normal state, and one in the sample cycle, whose frame must stay clamped."""
     marks = marks_of(checker)
     frames = checker.stim_frames
     for name, before_sample in (("clear", True), ("clear_late", False)):
@@ -1884,9 +1880,8 @@ def check_clear_take(checker, results):
             results.expect("stim", previous["ceiling"] < 255 and previous["ceiling"] in codes[0],
                            "the frame before the clear has no code clamped to its ceiling of %d" % previous["ceiling"])
         else:
-            results.expect("stim", frame["sample"] < place <= frame["sample"] + LATE_CLEAR_CYCLES,
-                           "the clear lands %d cycles after the take, not within %d cycles after the ceiling sample "
-                           "at %d" % (place, LATE_CLEAR_CYCLES, frame["sample"]))
+            results.expect("stim", place == frame["sample"], "the clear lands %d cycles after the take, not in "
+                           "the cycle of the ceiling sample at %d" % (place, frame["sample"]))
             results.expect("stim", frame["slot_ceiling"] == ceiling < 255 and ceiling in codes[1],
                            "the frame of the slot at %d has no code clamped to its ceiling of %d" % (
                                frame["slot"], ceiling))

@@ -612,11 +612,15 @@ def t_stim_clear_take(test):
     test.mark("clear")
     test.write(regs.ADDR["CLEAR"], regs.CLEAR_LOCKOUT)
 
-    # a second ramp, cleared 18 or 19 cycles after the take of the step to 63
+    # The second ramp is cleared in the sample cycle of its step to 63, 17 cycles after the take. The write
+    # is timed from the rise of link_active in the take cycle, because wait_tick can return a cycle late,
+    # and it is logged one cycle after the last wait.
     test.mark("violation_late")
     ramp_from_violation(test)
-    test.cmd("wait_tick slot 3")
-    test.cmd("wait 17")
+    test.cmd("wait_tick slot 2")
+    test.cmd("wait 2")
+    test.cmd("wait_link 1")
+    test.cmd("wait 16")
     test.mark("clear_late")
     test.write(regs.ADDR["CLEAR"], regs.CLEAR_LOCKOUT)
     test.wait_ms(1)
