@@ -168,21 +168,22 @@ state, so a mismatch names the unit that produced it.
 
 The scheduler model computes the whole frame at the take, because the records must not depend on how far
 the record path runs ahead of wci_link. The checker model decides every record at the take as well, but it
-moves from normal to ramp only at the ``status_o.violation_event`` that wci_stim raises for the record. The
-interface specification places the check at the output of the record FIFO (section Checker and lockout), so
-a clear of the lockout can fall between the take and the check. The events must come in the frame of their
-records, before the next slot, and the test fails as undecided when one lies within 2 cycles of a CLEAR
-write with the lockout bit, where the order of the two is not known from the ports.
+moves from normal to ramp only at the ``status_o.violation_event`` that wci_stim raises for the record,
+because the interface specification places the check at the output of the record FIFO (section Checker and
+lockout). The events must come in the frame of their records, before the next slot. The monitor logs an
+event in the cycle in which it is high, and the state moves at the edge that starts that cycle. A CLEAR
+write with the lockout bit gives ``clear_lockout`` in the cycle after the edge that ends the access, which
+is the cycle in which the testbench logs the write. A clear logged in the cycle before the event acts at
+the same edge and wins, so the model leaves the state as the clear set it. A later clear acts after the
+violation.
 
-The clamp of the model uses the ceiling in force in the cycle after the take, or 17 cycles after the take
-at a slot that steps a ramp, when the new ceiling has been computed (Washoe-CI interface specification,
-section Record timing). A CLEAR write with the lockout bit gives ``clear_lockout`` in the cycle after the edge
-that ends the access, which is the cycle in which the testbench logs the write. The model gives the frame
-a ceiling of 255 when that cycle comes before the sample, and the ceiling of the slot otherwise. The
-specification orders neither a clear in the slot cycle against the step of that slot nor a clear in the
-sample cycle against the sample. The test therefore fails as undecided on a clear in the slot cycle of a
-slot that finds the checker locked, and on a clear in the sample cycle of a ramp step, where the order
-would change the frame.
+The clamp of the model uses the ceiling in force in the sample cycle. That is the cycle after the take, or
+17 cycles after the take when the slot finds the checker in ramp and does not lock it, because the slot
+then starts a computation of the new ceiling (Washoe-CI interface specification, section Record timing).
+The frame gets a ceiling of 255 when a clear comes before the sample cycle, and the ceiling of the slot
+when the clear comes in the sample cycle or later. A clear in the slot cycle wins over the step of that
+slot. The frame of a slot that finds the checker locked, or that would lock it, then carries pulses, and
+a ramp step keeps the later sample.
 
 Stimulus
 ========
@@ -393,13 +394,15 @@ comparison and test-specific check passed.
      - large
      - The setup of stim-clear-ramp with a ramp of 4 slots, entered twice. The first ramp is cleared 8 or 9
        cycles after the take of its step to a ceiling of 63, before the ceiling is sampled 17 cycles after
-       the take, and the second 18 or 19 cycles after the take of its step to 63, just after the sample.
-       Every code is compared with the model, and the place of each write is reported. The test fails when
-       the first write does not land between the take and the sample or the second within 4 cycles after
-       the sample, when either frame is not a ramp step, when the first frame has no code above 63, when
+       the take. The second is cleared in the sample cycle of its step to 63. Its write is timed from the
+       rise of ``link_active_o`` at the take, because ``wait_tick`` can return in the slot cycle or the
+       cycle after. Every code is compared with the model, and the place of each write is reported. The
+       test fails when the first write does not land between the take and the sample or the second in the
+       sample cycle, when either frame is not a ramp step, when the first frame has no code above 63, when
        the frame before it has no code at its ceiling of 127, when the second frame has no code at 63, or
        when the frame after it has no code above 63
-     - Ceiling sampled when the interleaver starts, clear between the take and the sample
+     - Ceiling sampled when the interleaver starts, clear between the take and the sample and in the
+       sample cycle
    * - telemetry
      - large
      - Round-robin telemetry at hop 8, all-channel, with an open and a shorted electrode, one answer with

@@ -126,7 +126,6 @@ wci_map and wci_tree in the small build (see the known issues).
 | Seven passing layouts were made with the platform's routing tracks | wci_fft, wci_pdm, wci_link, wci_ctl, wci_fe and wci_sel of the large build and wci_link of the small build passed before `syn/make_tracks.tcl` was added to the flow, and were not repeated |
 | Mutants m32 and m33 survive | Both are equivalent (proved by `dv/mutants/m32.eqy` and `dv/mutants/m33.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
-| A clear_lockout in the slot cycle of a slot that finds the checker locked, or in the cycle in which a ramp step samples its ceiling, fails the top-level check as undecided | The interface specification orders neither the clear against the step of the slot nor the clear against the sample, and the order changes the frame (Top-level verification, section Reference model). A clear in any other cycle is decided, and stim-clear-take clears a ramp between the take and the sample and just after it |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
 | `.ci/run` takes about 47 minutes, past its half-hour aim | Most of it is the top-level simulations of `make test`, 94 of the 117 minutes of a run beside three layouts, against 20 minutes of mutants and 2 of formal proofs |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
