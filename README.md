@@ -127,7 +127,7 @@ wci_map and wci_tree in the small build (see the known issues).
 | Mutants m32 and m33 survive | Both are equivalent (proved by `dv/mutants/m32.eqy` and `dv/mutants/m33.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
-| No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Pulse scheduling (wci_stim), section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
+| No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Washoe-CI interface specification, section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
 | Under the planted record-FIFO fault, stim-worst-frame passes and the implant model reports no rule break | The checker replaces every repeated record by one without a pulse, so no overlap reaches the link, and e2e-hop16 fails on the fault through the checker and the model comparison. The worst frame was not seen to pop the FIFO with two records queued (Mutation testing, section Planted fault) |
 | `.ci/run` takes about 47 minutes, past its half-hour aim | Most of it is the top-level simulations of `make test`, 94 of the 117 minutes of a run beside three layouts, against 20 minutes of mutants and 2 of formal proofs |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
