@@ -189,7 +189,7 @@ $(FORMAL_TARGETS): formal-%:
 # mutation testing
 .PHONY: mutants
 mutants:
-	python3 dv/mutants/run.py --jobs 6 --out $(BUILD_DIR)/mutants
+	python3 dv/mutants/run.py --jobs $(JOBS) --out $(BUILD_DIR)/mutants
 
 # activity over the full 0.5 s workload, outside make test
 .PHONY: activity-full
