@@ -815,7 +815,9 @@ def random_run(test, seconds=0.08, resets=1, violations=1, anywhere=False, answe
             at = max(at, 16.0)
         timeline.wait_ms(at - timeline.now)
         EVENTS[name](config, timeline)
-    timeline.wait_ms(max(seconds * 1000 + 3 - timeline.now, 3))
+    # Every event has taken effect by the time its step returns, so the run ends 3 ms after the last one
+    # instead of at the end of the audio.
+    timeline.wait_ms(3)
     test.cmd("readlog %04x" % regs.ADDR["DROP_COUNT"])
     test.cmd("readlog %04x" % regs.ADDR["FRAME_COUNT"])
     test.setup["random"] = dict(config.summary, events=events, program_ms=round(timeline.now, 1),
