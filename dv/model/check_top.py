@@ -1605,6 +1605,9 @@ def check_zc(checker, results):
 # period of 63 ticks, so every channel falls 13 periods behind between two records.
 BACKLOG_PERIODS = 13
 
+# stim-backlog takes 14 frames at hop 32 and must reach the case in at least this many of them
+BACKLOG_FRAMES = 10
+
 
 def kept_handoffs(frame):
     """Indices of the handoffs of a frame that wci_link kept."""
@@ -1645,8 +1648,9 @@ def check_backlog(checker, results):
                    "frames lost %d records" % (
                        len(checker.stim_frames), len(backlogged), BACKLOG_PERIODS, periods, most, len(late),
                        len(lost), sum(n for _, n in lost)))
-    results.expect("stim", backlogged, "no step that placed a pulse in a frame with records caught up %d or more "
-                   "periods, the case was not reached" % BACKLOG_PERIODS)
+    results.expect("stim", len(backlogged) >= BACKLOG_FRAMES, "%d frames with records had a step that placed a "
+                   "pulse after %d or more catch-up periods, fewer than %d, the case was not reached" % (
+                       len(backlogged), BACKLOG_PERIODS, BACKLOG_FRAMES))
     results.expect("sel", checker.stats.get("zc_records", 0) > 0, "no selected record carried a crossing")
     for slot, index, offset in late[:REPORT_LIMIT]:
         results.fail("stim", "frame of the slot at %d: record %d handed over at slot + %d, its presence bit is "

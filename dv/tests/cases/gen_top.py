@@ -433,7 +433,8 @@ def t_stim_backlog(test):
     for block in ("sel", "map", "stim"):
         test.flush(block)
     test.commit()
-    seconds = 0.072
+    # every frame is backlogged from the first one on, so a dozen frames cover the case
+    seconds = 0.03
     voiced = speech_mix(test, seconds - 0.002, 0.15)
     voiced += tone(seconds - 0.002, 540.0, 0.3) + tone(seconds - 0.002, 520.0, 0.25, 1.0)
     test.audio(concat(silence(0.002), voiced))
