@@ -103,19 +103,30 @@ elab-%:
 	mkdir -p $(BUILD_DIR)/elab
 	TMPDIR=/tmp BUILD=$* SRAM_DIR=$(SRAM_DIR) yosys -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
 
-TEST_JOBS ?= 4
+TEST_JOBS ?= $(JOBS)
+SUITE_UNITS := $(patsubst %,$(BUILD_DIR)/results/%.status,$(filter-out test-top-% test-gates-%,$(TESTS)))
+SUITE_CHECKS := $(patsubst %,$(BUILD_DIR)/results/%.status,$(filter test-top-% test-gates-%,$(TESTS)))
+SUITE_RUNS := $(filter-out $(SUITE_ORDER_RUNS),$(TOP_RUNS) $(SUITE_UNITS)) \
+	$(filter $(TOP_RUNS) $(SUITE_UNITS),$(SUITE_ORDER_RUNS))
 
-# the top-level simulations run first, in parallel, then every test is checked, four at a time
+# The top-level binaries and programs are made first. make coverage takes the unit data files that are
+# newer than their log, so that log must be complete before any unit test starts. One parallel make then
+# starts the simulations and unit tests in the order of SUITE_ORDER and checks each top-level test as
+# soon as its runs have ended.
 test:
 	@mkdir -p $(BUILD_DIR)/results
 	@if [ -z "$(TESTS)" ]; then echo "no tests found"; exit 1; fi
 	@rm -f $(BUILD_DIR)/results/*.status $(BUILD_DIR)/results/top-broken
-	@$(MAKE) --no-print-directory top-runs > $(BUILD_DIR)/results/top-runs.log 2>&1 || \
+	@$(MAKE) --no-print-directory -j $(JOBS) top-builds > $(BUILD_DIR)/results/top-runs.log 2>&1 || \
 	  { tail -n 40 $(BUILD_DIR)/results/top-runs.log; touch $(BUILD_DIR)/results/top-broken; }
-	@printf '%s\n' $(TESTS) | xargs -P $(TEST_JOBS) -I{} sh -c \
-	  'case {} in test-top-*) if [ -f $(BUILD_DIR)/results/top-broken ]; then \
-	     cp $(BUILD_DIR)/results/top-runs.log $(BUILD_DIR)/results/{}.log; echo 1 > $(BUILD_DIR)/results/{}.status; exit 0; fi;; esac; \
-	   $(MAKE) --no-print-directory {} > $(BUILD_DIR)/results/{}.log 2>&1; echo $$? > $(BUILD_DIR)/results/{}.status'
+	@goals="$(SUITE_UNITS)"; test -f $(BUILD_DIR)/results/top-broken || goals="$(SUITE_RUNS) $(SUITE_CHECKS)"; \
+	if [ -n "$$goals" ]; then $(MAKE) --no-print-directory -k -j $(TEST_JOBS) $$goals > $(BUILD_DIR)/results/suite.log 2>&1; fi; \
+	if [ -f $(BUILD_DIR)/results/top-broken ]; then for t in $(filter test-top-% test-gates-%,$(TESTS)); do \
+	  case $$t in \
+	  test-top-*) cp $(BUILD_DIR)/results/top-runs.log $(BUILD_DIR)/results/$$t.log; echo 1 > $(BUILD_DIR)/results/$$t.status;; \
+	  *) $(MAKE) --no-print-directory $$t > $(BUILD_DIR)/results/$$t.log 2>&1; echo $$? > $(BUILD_DIR)/results/$$t.status;; \
+	  esac; \
+	done; fi
 	@failed=""; for t in $(TESTS); do \
 	  if [ "`cat $(BUILD_DIR)/results/$$t.status 2>/dev/null`" = "0" ]; then \
 	    echo "PASS $$t"; \
@@ -126,6 +137,12 @@ test:
 	  fi; \
 	done; \
 	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
+
+# One test of the suite, with its runs already made. The suite keeps going past a failed run, but the
+# test itself stops at its first error as before.
+$(BUILD_DIR)/results/%.status:
+	@$(MAKE) --no-print-directory --no-keep-going $* TOP_BATCH=0 > $(BUILD_DIR)/results/$*.log 2>&1; \
+	echo $$? > $@
 
 # release flow
 FLOW_HOME ?= /opt/orfs/flow

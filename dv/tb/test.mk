@@ -110,6 +110,7 @@ $(BUILD_DIR)/$(1)/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_DIR)/$(1)/pr
 	$$(call sim_run,$(BUILD_DIR)/$(1),$(BUILD_DIR)/top-$(2)/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/$(1)/program.txt,$(3),coverage trace)
 
 TESTS += test-top-$(1)
+$(BUILD_DIR)/results/test-top-$(1).status: $(BUILD_DIR)/$(1)/sim.status
 test-top-$(1): $(if $(filter 1,$(TOP_BATCH)),top-runs,$(BUILD_DIR)/$(1)/sim.status)
 	@tail -n 6 $(BUILD_DIR)/$(1)/sim.log
 	$(TOP_CHECK) $(1) $(2) $(BUILD_DIR)/$(1) `cat $(BUILD_DIR)/$(1)/sim.status`
@@ -127,6 +128,7 @@ $(BUILD_DIR)/$(1)-gates-open/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_D
 
 # after a broken batch in the suite the test fails at once instead of starting every simulation again
 TESTS += test-gates-$(1)
+$(BUILD_DIR)/results/test-gates-$(1).status: $(BUILD_DIR)/$(1)/sim.status $(BUILD_DIR)/$(1)-gates-open/sim.status
 ifeq ($(TOP_BATCH),1)
 test-gates-$(1): $(if $(wildcard $(BUILD_DIR)/results/top-broken),,top-runs)
 	@test ! -f $(BUILD_DIR)/results/top-broken || { echo "top-level simulations did not run"; exit 1; }
@@ -140,6 +142,78 @@ endef
 
 $(foreach entry,$(filter $(addsuffix :%,$(TOP_GATES)),$(TOP_LIST)),$(eval $(call TOP_GATES_RUN,$(call top_name,$(entry)),$(call top_build,$(entry)),$(call top_limit,$(entry)))))
 TOP_RUNS += $(foreach name,$(TOP_GATES),$(BUILD_DIR)/$(name)-gates-open/sim.status)
+
+# Runs start in this order, longest first by the CPU times in Top-level verification, section Suite
+# schedule, so that no long run starts late. Unit tests are named by their target and run only in make
+# test. A run missing from the list starts ahead of it.
+SUITE_ORDER := \
+	dr8-sleep-gates-open \
+	e2e-small-gates-open \
+	rand-small-2 \
+	e2e-small \
+	rand-small-4 \
+	rand-small-5 \
+	small-hop32 \
+	rand-small-1 \
+	rand-small-3 \
+	reset-small \
+	dr8-sleep \
+	e2e-all-channel-gates-open \
+	test-ctl \
+	activity \
+	dr7-width-commit \
+	rand-large-1 \
+	dr4-hop-change \
+	dr3-stim-disable \
+	rand-large-3 \
+	rand-large-6 \
+	e2e-hop4-gates-open \
+	e2e-hop16 \
+	rand-large-2 \
+	latency-all-channel \
+	e2e-all-channel \
+	latency \
+	rand-large-5 \
+	accuracy \
+	test-stim \
+	telemetry-gates-open \
+	zc \
+	reset \
+	dr5-reset-hop4 \
+	dr1-long-phase-hop32 \
+	e2e-hop32 \
+	e2e-hop4 \
+	dr1-in-phase-hop4 \
+	rand-large-4 \
+	dr2-drop \
+	corner-swap-mid-traversal \
+	dr6-reversed-map \
+	test-tree \
+	corner-threshold-equal \
+	test-map \
+	telemetry \
+	test-fe \
+	corner-dwell-flip \
+	test-env \
+	test-feat \
+	test-link \
+	stim-kept-interval-small \
+	stim-backlog \
+	stim-worst-frame-small \
+	test-pdm \
+	test-sel \
+	test-arb \
+	test-fft \
+	stim-clear-ramp \
+	irq-fft-overflow \
+	stim-worst-frame \
+	stim-kept-interval \
+	stim-hop-change \
+	irq-image-error
+
+SUITE_ORDER_RUNS := $(foreach name,$(SUITE_ORDER),$(if $(filter test-%,$(name)), \
+	$(BUILD_DIR)/results/$(name).status,$(BUILD_DIR)/$(name)/sim.status))
+TOP_RUNS := $(filter-out $(SUITE_ORDER_RUNS),$(TOP_RUNS)) $(filter $(TOP_RUNS),$(SUITE_ORDER_RUNS))
 
 # The activity over the full 0.5 s workload takes too long for the suite and runs with make
 # activity-full, on a binary without coverage. Threads are left out because they run several times
@@ -155,6 +229,11 @@ $(eval $(call TOP_PROGRAM,activity-full,large))
 $(BUILD_DIR)/activity-full/sim.status: $(BUILD_DIR)/activity-bin/Vwci_tb $(BUILD_DIR)/activity-full/program.txt
 	$(call sim_run,$(BUILD_DIR)/activity-full,$(BUILD_DIR)/activity-bin/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/activity-full/program.txt,$(ACTIVITY_FULL_LIMIT))
 
-.PHONY: top-runs
-top-runs: $(BUILD_DIR)/top-large/Vwci_tb $(BUILD_DIR)/top-small/Vwci_tb
+# both binaries at once, and every program
+.PHONY: top-builds top-runs
+top-builds: $(BUILD_DIR)/top-large/Vwci_tb $(BUILD_DIR)/top-small/Vwci_tb \
+	$(foreach name,$(TOP_NAMES),$(BUILD_DIR)/$(name)/program.txt)
+
+top-runs:
+	@$(MAKE) --no-print-directory -j $(JOBS) top-builds
 	@$(MAKE) --no-print-directory -j $(JOBS) $(TOP_RUNS)
