@@ -201,7 +201,8 @@ Tests
 =====
 
 Tests run with ``make test-top-<name> BUILD_DIR=<folder>``. The first test of a run starts every
-simulation of the suite in parallel (``TOP_BATCH=0`` runs one simulation per test). A test passes only
+simulation of the suite in parallel (``TOP_BATCH=0`` runs one simulation per test). ``make test`` runs
+them as described under Suite schedule. A test passes only
 when the simulation finished, no assertion fired, the implant found no violation and every model
 comparison and test-specific check passed.
 
@@ -323,9 +324,10 @@ comparison and test-specific check passed.
        spacing 63 and a period of 0, so every channel is due once per spacing and falls far behind.
        Tones at 520 and 540 Hz over speech-shaped noise, zero-crossing filters at those frequencies on
        channels 0 and 1. The earliest start moves on by 828 ticks after every pulse, so every channel
-       falls 13 periods behind between two records. The test fails when no step that places a pulse,
-       that is a step followed by a record rather than by the terminator, catches up 13 or more
-       periods. The step that ends a frame catches up as well but is not counted. The test also fails
+       falls 13 periods behind between two records. The run takes 14 frames, and the test fails when
+       fewer than 10 of them have a step that places a pulse, that is a step followed by a record rather
+       than by the terminator, and catches up 13 or more periods. The step that ends a frame catches up
+       as well but is not counted. The test also fails
        when a record is handed to wci_link in or after the cycle in which its presence bit is loaded
        (slot + 32 (31 + 40 i) for record i), when a frame carries fewer records than the model, or on a
        checker violation
@@ -536,7 +538,7 @@ accessory slots carry a tone or noise of up to full scale that stops in the sile
 
 After the setup, the events below are applied in random order at random times. Every test has two
 commits, an image swap, a telemetry, a status and a read-back event, and three more drawn from these
-five.
+five. The run ends 3 ms after the last event.
 
 .. list-table::
    :header-rows: 1
@@ -870,6 +872,155 @@ kept for every unit because the mutants of a unit are run against its unit test,
 is far shorter than a top-level one (0.41 s of CPU time for test-arb-large against 115 s for e2e-hop4,
 see Code coverage, section Cost). A unit's mutant rows could also be drawn as soon as its own tests
 passed, before the unit ran at the top level.
+
+Suite schedule
+==============
+
+``make test`` first builds both top-level binaries at the same time, together with the program of every
+top-level test. When one of them cannot be built, no top-level simulation runs and every top-level and
+gates-open test fails with the log of that step (``results/top-runs.log`` in the build folder), while the
+unit tests still run. Otherwise a single make with one job per core starts every top-level simulation
+and every unit test in the order of ``SUITE_ORDER`` in ``dv/tb/test.mk``, and checks each top-level test
+as soon as its own simulations have ended. A check takes about 2 s of CPU time, so the suite ends shortly
+after its last simulation. Every test writes its status and log to ``results``, and the summary lists each
+test with PASS or FAIL, marking those in ``dv/known_failures.txt`` as known issues.
+
+``SUITE_ORDER`` lists the runs longest first, so that no long run starts late, from the CPU times below.
+A run missing from the list, such as a test just added to ``TOP_LIST``, starts ahead of it. Each time is
+the user and system time of ``make TOP_BATCH=0 JOBS=2 <folder>/<run>/sim.status`` for a top-level run,
+or of ``make JOBS=2 test-<unit>`` for a unit test with both of its builds, measured with ``/usr/bin/time``
+on the 8-core machine while two layout runs took about seven of its threads. The runs were measured two
+at a time, except e2e-hop4 and dr8-sleep, which ran beside three other simulations. The small build
+simulates at about half the speed of the large one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CPU time
+     - Runs in the order of ``SUITE_ORDER``, with their CPU time in s
+   * - Over 150 s
+     - dr8-sleep-gates-open (208), e2e-small-gates-open (205), rand-small-2 (176), e2e-small (170),
+       rand-small-4 (166), rand-small-5 (165), small-hop32 (151)
+   * - 100 to 150 s
+     - rand-small-1 (149), rand-small-3 (149), reset-small (144), dr8-sleep (140),
+       e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit (102)
+   * - 70 to 100 s
+     - rand-large-1 (92), dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6
+       (83), e2e-hop4-gates-open (79), e2e-hop16 (79), rand-large-2 (78), latency-all-channel (78),
+       e2e-all-channel (77), latency (77), rand-large-5 (75), accuracy (75), test-stim (74),
+       telemetry-gates-open (74), zc (73), reset (72), dr5-reset-hop4 (72), dr1-long-phase-hop32 (71)
+   * - 40 to 70 s
+     - e2e-hop32 (70), e2e-hop4 (67), dr1-in-phase-hop4 (66), rand-large-4 (66), dr2-drop (61),
+       corner-swap-mid-traversal (58), dr6-reversed-map (56), test-tree (55), corner-threshold-equal
+       (50), test-map (48), telemetry (48), test-fe (43)
+   * - 20 to 40 s
+     - corner-dwell-flip (40), test-env (35), test-feat (34), test-link (34), stim-kept-interval-small
+       (33), stim-backlog (33), stim-worst-frame-small (32), test-pdm (32), test-sel (29), test-arb
+       (29), test-fft (28)
+   * - Below 20 s
+     - stim-clear-ramp (17), irq-fft-overflow (16), stim-worst-frame (15), stim-kept-interval (15),
+       stim-hop-change (14), irq-image-error (7)
+
+Run lengths
+-----------
+
+Two kinds of run were shortened, because the checker showed that they reach their case long before they
+end. The program of every other test is unchanged.
+
+stim-backlog reached its case, a step that places a pulse after 13 or more catch-up periods, in every
+one of its 35 frames. Its audio was therefore cut from 72 ms to 30 ms. The run now takes 14 frames at
+hop 32, every one of them with the case, and fails when fewer than 10 have it. The largest catch-up (14
+periods) and the most pulses skipped ahead of a first record (285) are those of the longer run.
+
+A random run used to wait until 83 ms of program time after its last event. Every event but a telemetry
+request waits for its own effect (two boundaries after a commit or a swap, a boundary and a slot before
+the clear of a violation, a boundary after the setup that follows a reset), and a request leaves at the
+next slot, at most 2 ms later. The check counts the effect of every event against the schedule, so the run
+now ends 3 ms after its last event, which is the shortest wait the generator already used when the events
+ran late. The draws, the audio and the program up to that wait are unchanged. The commits, swaps,
+violations, gain changes timed to the set, telemetry meetings, cut frames and cut answers that the check of
+each run reports are the same as before. Only the records and the round-robin telemetry traffic after the
+last event are fewer.
+
+The shortened runs were measured before and after with the same make targets as the table above, and
+every one of them passes its test with ``TOP_BATCH=0``. A shortened run misses up to 9 of the coverage
+points it reached before, mostly entries of the gain table and branches of wci_arb and the scheduler
+taken in its last frames. Every one of them is still reached by another test, so the points reached by
+the data files of all tests together are the same before and after.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cycles before
+     - Cycles after
+     - CPU time before (s)
+     - CPU time after (s)
+   * - stim-backlog
+     - 4,745,380
+     - 2,057,380
+     - 72
+     - 33
+   * - rand-large-1
+     - 6,449,629
+     - 5,980,626
+     - 96
+     - 92
+   * - rand-large-2
+     - 5,484,119
+     - 5,183,455
+     - 85
+     - 78
+   * - rand-large-3
+     - 6,310,444
+     - 5,538,471
+     - 103
+     - 84
+   * - rand-large-4
+     - 5,435,954
+     - 4,452,625
+     - 92
+     - 66
+   * - rand-large-5
+     - 5,921,377
+     - 4,802,929
+     - 90
+     - 75
+   * - rand-large-6
+     - 5,732,950
+     - 5,340,950
+     - 85
+     - 83
+   * - rand-small-1
+     - 5,433,277
+     - 4,736,545
+     - 174
+     - 149
+   * - rand-small-2
+     - 5,924,454
+     - 5,547,027
+     - 206
+     - 176
+   * - rand-small-3
+     - 5,576,878
+     - 4,604,805
+     - 175
+     - 149
+   * - rand-small-4
+     - 5,575,174
+     - 4,841,536
+     - 176
+     - 166
+   * - rand-small-5
+     - 5,527,890
+     - 4,621,463
+     - 169
+     - 165
+   * - Total
+     - 68,117,526
+     - 57,707,812
+     - 1523
+     - 1316
 
 Limits
 ======
