@@ -877,13 +877,14 @@ Suite schedule
 ==============
 
 ``make test`` first builds both top-level binaries at the same time, together with the program of every
-top-level test. When one of them cannot be built, no top-level simulation runs and every top-level and
-gates-open test fails with the log of that step (``results/top-runs.log`` in the build folder), while the
-unit tests still run. Otherwise a single make with one job per core starts every top-level simulation
-and every unit test in the order of ``SUITE_ORDER`` in ``dv/tb/test.mk``, and checks each top-level test
-as soon as its own simulations have ended. A check takes about 2 s of CPU time, so the suite ends shortly
-after its last simulation. Every test writes its status and log to ``results``, and the summary lists each
-test with PASS or FAIL, marking those in ``dv/known_failures.txt`` as known issues.
+top-level test. When one of them cannot be built, no top-level simulation runs, every top-level test fails
+with the log of that step (``results/top-runs.log`` in the build folder) and every gates-open test fails
+because the top-level simulations did not run, while the unit tests still run. Otherwise a single make
+with one job per core starts every top-level simulation and every unit test in the order of
+``SUITE_ORDER`` in ``dv/tb/test.mk``, and checks each top-level test as soon as its own simulations have
+ended. A check takes about 2 s of CPU time, so the suite ends shortly after its last simulation. Every
+test writes its status and log to ``results``, and the summary lists each test with PASS or FAIL, marking
+those in ``dv/known_failures.txt`` as known issues.
 
 ``SUITE_ORDER`` lists the runs longest first, so that no long run starts late, from the CPU times below.
 A run missing from the list, such as a test just added to ``TOP_LIST``, starts ahead of it. Each time is
