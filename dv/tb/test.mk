@@ -204,6 +204,7 @@ SUITE_ORDER := \
 	test-sel \
 	test-arb \
 	test-fft \
+	stim-clear-take \
 	stim-clear-ramp \
 	irq-fft-overflow \
 	stim-worst-frame \
