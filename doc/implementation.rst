@@ -493,30 +493,29 @@ The block is past 40,000 cells, so it is laid out unit by unit with ``make pnr``
 of the whole block.
 
 Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=small`` for the small
-build) and checked with ``make pnr-report``. Two sets of layouts pass.
+build) and checked with ``make pnr-report``. Every layout in the tables below uses ``syn/make_tracks.tcl``.
+They were made three at a time with two to four threads each, in several copies of the repository:
 
-The first set was made with the platform's routing tracks, before ``syn/make_tracks.tcl`` was added, on
-copies of the repository, two to eleven at a time with two threads each. ``wci_fft`` was continued from
-the global routing of a copy made before the last edits of other units, and ``make synth
-SYN_TOP=wci_fft`` on the current RTL gives a netlist byte for byte equal to the one in its layout. The
-other units of this set ran in a copy whose ``rtl/`` folder held the RTL of the current tree apart from
-``wci_stim``. ``wci_ctl``, ``wci_fe`` and ``wci_sel`` were stopped once in detailed routing and later
-continued from their global routing in the same copy. Of these layouts only ``wci_arb`` of both builds
-was repeated with the new tracks.
+* The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose ``rtl/``
+  folder differs from the release only in the files of ``wci_stim`` (``rtl/stim``, its types in the
+  package and its entries in ``rtl/wci_common.f``), which these units do not instantiate.
+* The small-build ``wci_pdm``, ``wci_fe``, ``wci_sel``, ``wci_ctl`` and ``wci_feat`` ran in copies whose
+  ``rtl/`` folder differs from the release only in the register of the effective period in
+  ``wci_stim``.
+* Both ``wci_stim`` layouts, the small-build ``wci_env`` and ``wci_arb`` of both builds ran in a copy
+  whose ``rtl/`` and ``syn/`` folders equal those of the release.
+* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
+  ``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` ran in a copy whose ``rtl/``
+  and ``syn/`` folders equal those of the release, and whose ``Makefile`` differs from it only in the
+  targets of ``make test`` and ``make mutants``.
 
-The second set was made with ``syn/make_tracks.tcl``, three at a time with two or three threads each,
-in several copies. The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy
-whose ``rtl/`` folder differs from the current tree only in the files of ``wci_stim`` (``rtl/stim``, its
-types in the package and its entries in ``rtl/wci_common.f``), which these units do not instantiate. The
-small-build ``wci_pdm``, ``wci_fe``, ``wci_sel``, ``wci_ctl`` and ``wci_feat`` ran in copies whose
-``rtl/`` folder differs from the current tree only in the register of the effective period in
-``wci_stim``. Both ``wci_stim`` layouts and the small-build ``wci_env`` ran in a copy whose ``rtl/`` and
-``syn/`` folders and ``Makefile`` equal those of the current tree, and so did ``wci_arb`` of both builds. The small-build ``wci_sel`` and
-``wci_ctl`` and both ``wci_stim`` layouts were stopped once in detailed routing and continued from their
-global routing in the same work folders. No other layout of the second set was stopped or continued.
+The small-build ``wci_sel`` and ``wci_ctl`` and both ``wci_stim`` layouts were stopped once in detailed
+routing and continued from their global routing in the same work folders. No other layout was stopped
+or continued.
 
-``make synth SYN_TOP=wci_fft`` writes the same netlist in both builds (byte for byte, with equal
-constraints), so the large-build layout of ``wci_fft`` serves the small build as well.
+``make synth SYN_TOP=wci_fft SYN_BUILD=small`` on the RTL of the release writes the same netlist and
+constraints, byte for byte, as the synthesis step of the large-build layout of ``wci_fft``, so that
+layout serves the small build as well.
 
 Large build
 ~~~~~~~~~~~
@@ -531,22 +530,22 @@ Large build
      - Hold slack slow / fast (ns)
      - ``make pnr-report``
    * - ``wci_fft`` (two SRAM macros)
-     - 20,440
+     - 20,636
      - 1,354,550
-     - +2.195 / +5.001
-     - +0.205 / +0.110
+     - +2.501 / +4.595
+     - +0.462 / +0.191
      - pass
    * - ``wci_pdm``
-     - 17,505
+     - 17,484
      - 810,513
-     - +4.251 / +5.301
-     - +0.310 / +0.131
+     - +3.971 / +5.174
+     - +0.369 / +0.154
      - pass
    * - ``wci_link``
-     - 4,046
+     - 4,039
      - 218,346
-     - +3.793 / +5.129
-     - +0.366 / +0.160
+     - +3.914 / +5.175
+     - +0.390 / +0.159
      - pass
    * - ``wci_arb``
      - 1,933
@@ -555,16 +554,16 @@ Large build
      - +0.358 / +0.190
      - pass
    * - ``wci_ctl``
-     - 10,179
+     - 10,253
      - 484,479
-     - +3.690 / +5.084
-     - +0.223 / +0.162
+     - +3.213 / +5.095
+     - +0.231 / +0.161
      - pass
    * - ``wci_fe``
-     - 11,938
+     - 11,934
      - 483,296
-     - +1.716 / +5.543
-     - +0.472 / +0.194
+     - +0.911 / +5.634
+     - +0.469 / +0.181
      - pass
    * - ``wci_sel``
      - 12,518
@@ -603,8 +602,6 @@ Large build
      - +0.463 / +0.191
      - pass
 
-``wci_arb`` and the rows from ``wci_env`` on belong to the second set.
-
 Small build
 ~~~~~~~~~~~
 
@@ -617,6 +614,12 @@ Small build
      - Setup slack slow / fast (ns)
      - Hold slack slow / fast (ns)
      - ``make pnr-report``
+   * - ``wci_fft`` (two SRAM macros)
+     - 20,636
+     - 1,354,550
+     - +2.501 / +4.595
+     - +0.462 / +0.191
+     - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_fft SYN_BUILD=small``)
    * - ``wci_arb``
      - 1,890
      - 90,003
@@ -624,10 +627,10 @@ Small build
      - +0.285 / +0.191
      - pass
    * - ``wci_link``
-     - 3,459
+     - 3,457
      - 190,336
-     - +3.646 / +5.068
-     - +0.378 / +0.150
+     - +3.630 / +5.055
+     - +0.384 / +0.152
      - pass
    * - ``wci_pdm``
      - 10,415
@@ -671,8 +674,18 @@ Small build
      - +2.511 / +4.601
      - +0.465 / +0.187
      - pass
-
-``wci_arb`` and the rows from ``wci_pdm`` on belong to the second set.
+   * - ``wci_map``
+     - 13,868
+     - 824,337
+     - +3.566 / +5.033
+     - +0.402 / +0.192
+     - pass
+   * - ``wci_tree``
+     - 54,332
+     - 2,877,670
+     - +1.397 / +5.013
+     - +0.478 / +0.196
+     - pass
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
@@ -709,12 +722,20 @@ violations after each iteration, with a second pass after the antenna repair:
    * - ``wci_env`` (small)
      - 9,839, 3,637, 3,000, 52, 2, 1, 1, 0
      - 272, 21, 27, 0
+   * - ``wci_map`` (small)
+     - 9,528, 2,850, 2,629, 69, 0
+     - 140, 6, 9, 0
+   * - ``wci_tree`` (small)
+     - 43,689, 16,668, 14,822, 575, 65, 2, 2, 0
+     - 2,299, 304, 234, 6, 0, then 89, 11, 8, 0
 
-The small-build ``wci_map`` and ``wci_tree`` were started in the same copy after the small-build
-``wci_stim`` and ``wci_env`` had finished, and were stopped in detailed routing, ``wci_map`` in its third
-router iteration (9,528 and 2,850 violations after the first two) and ``wci_tree`` in its first. After
-global routing they had +2.98 ns and +0.83 ns of setup slack at the worst corner. A run that was cut short
-is continued from its last finished stage with the same make target in its work folder.
+An earlier pair of small-build ``wci_map`` and ``wci_tree`` layouts was stopped in detailed routing,
+and its work folders were not kept, so both were made again from the start. The small-build ``wci_tree``
+keeps its images in flops and is the largest unit (54,332 instances). Its detailed routing took 83
+minutes with four threads, beside the small-build ``wci_map`` and later two layouts of the large build
+and a test run, and its whole flow 101 minutes. The large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
+``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` were first laid out with the
+platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
 units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
@@ -888,7 +909,7 @@ Units with SRAM macros and the units of 10,000 or more instances were not part o
 first layouts with ``syn/make_tracks.tcl`` are the check that the change holds for them. They still start
 the detailed router from thousands of violations (about 5,700 after the first iteration for ``wci_tree``
 and 14,400 for ``wci_map``), but every one of them that has finished converged within one run, three
-layouts at a time with two threads each.
+layouts at a time with two to four threads each.
 
 .. list-table::
    :header-rows: 1
@@ -925,6 +946,38 @@ layouts at a time with two threads each.
      - 24,528
      - 98 min
      - 121 min
+   * - ``wci_map`` (small)
+     - 13,868
+     - 26 min
+     - 31 min
+   * - ``wci_tree`` (small, images in flops)
+     - 54,332
+     - 83 min
+     - 101 min
+   * - ``wci_link`` (large)
+     - 4,039
+     - 3 min
+     - 5 min
+   * - ``wci_link`` (small)
+     - 3,457
+     - 3 min
+     - 4 min
+   * - ``wci_ctl`` (large)
+     - 10,253
+     - 36 min
+     - 40 min
+   * - ``wci_fe`` (large)
+     - 11,934
+     - 15 min
+     - 20 min
+   * - ``wci_pdm`` (large)
+     - 17,484
+     - 23 min
+     - 29 min
+   * - ``wci_fft`` (large, 2 SRAM macros)
+     - 20,636
+     - 32 min
+     - 40 min
 
 The small-build ``wci_env`` ran beside a test run of the whole suite, which slowed it. The rebuilt
 ``wci_stim`` starts from more violations. The small build (20,132 instances) finished in 102 minutes
@@ -1139,15 +1192,11 @@ Both builds pass. Every read completed with no wait state.
 Not run
 =======
 
-The following steps were not run, and a release still needs them:
+The following steps were not run:
 
-* A finished layout of ``wci_map`` and ``wci_tree`` of the small build (see Layout).
-* The layouts of the first set other than ``wci_arb`` again with ``syn/make_tracks.tcl``, so that every
-  layout comes from the current flow files.
-* Routed hold timing of the unfinished units. Synthesis times setup only, with ideal clocks, so hold at
-  the fast corner is known only from layouts.
 * Hold timing of the paths between units. They are timed only by ``make synth`` of the whole block,
-  which times setup.
+  which times setup. The layout of a unit times hold at its ports against the minimum input and output
+  delays of a unit laid out alone (Constraints).
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
   use the synthesized netlist with zero-delay cell models.
 * KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.

@@ -77,16 +77,17 @@ unit of both builds, each checked by `make pnr-report`), `make gl-test` and `mak
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
 
-The block has about 154,000 cells, past the 40,000 cells that one layout in the flow can take, so it is
+The block has about 154,000 cells, past the 40,000 cells up to which a block is laid out whole, so it is
 laid out unit by unit from one `syn/config.mk` and `syn/constraint.sdc`. The paths between units are
 timed by `make synth` of the whole block.
 
 ## Status
 
-This is a pre-release. Every feature above is in the RTL, the small build with the sizes and options
-of its list item, and every test passes. The record path of wci_stim was rebuilt so that no legal
-setting loses records, and the specification bounds its timing. Release 1.0 still needs the layouts of
-wci_map and wci_tree in the small build (see the known issues).
+Release 1.0. Every feature above is in the RTL, the small build with the sizes and options of its list
+item, every test passes, and every unit of both builds has a passing layout. The specification bounds
+the record timing of wci_stim over its legal settings, and the top-level tests measure the worst cases
+against those bounds. The known issues below are limits of the tests, of the measurements and of the
+sign-off runs. None of them is a missing feature, a loss or corruption of data, or a hang.
 
 ## Measured results
 
@@ -104,7 +105,7 @@ wci_map and wci_tree in the small build (see the known issues).
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.18 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 153,809 cells, 25,210 flops, 2.67 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 154,978 cells, 32,645 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | large build: all 12 units pass, wci_stim with +0.872 ns of setup slack at the slow corner. Small build: wci_arb, wci_link, wci_pdm, wci_fe, wci_sel, wci_ctl, wci_feat, wci_env and wci_stim pass, and wci_fft is the netlist of the large build (`synth SYN_TOP=wci_fft` in both builds). wci_map and wci_tree have no finished layout. Seven of the passing layouts were made with the platform's routing tracks, before `syn/make_tracks.tcl` (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 12 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.152 ns (wci_tree, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft is the layout of the large build, whose netlist `synth SYN_TOP=wci_fft` writes byte for byte in both builds (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL, and so does telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) | `gl-test`, `gl-test GL_BUILD=small`, `gl-test GL_TEST=telemetry` (both builds) |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,000 cycles after release | `gl-reset` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
@@ -122,8 +123,6 @@ wci_map and wci_tree in the small build (see the known issues).
 
 | Issue | Reason |
 |---|---|
-| wci_map and wci_tree of the small build have no finished layout | Both were started after the small-build wci_stim and wci_env had finished and were stopped in detailed routing, with +2.98 ns and +0.83 ns of setup slack after global routing (Washoe-CI implementation, section Layout) |
-| Seven passing layouts were made with the platform's routing tracks | wci_fft, wci_pdm, wci_link, wci_ctl, wci_fe and wci_sel of the large build and wci_link of the small build passed before `syn/make_tracks.tcl` was added to the flow, and were not repeated |
 | Mutants m32 and m33 survive | Both are equivalent (proved by `dv/mutants/m32.eqy` and `dv/mutants/m33.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
