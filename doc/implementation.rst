@@ -566,10 +566,10 @@ Large build
      - +0.469 / +0.181
      - pass
    * - ``wci_sel``
-     - 12,518
+     - 12,456
      - 603,597
-     - +2.956 / +4.745
-     - +0.463 / +0.191
+     - +3.792 / +5.115
+     - +0.470 / +0.192
      - pass
    * - ``wci_env``
      - 24,970
@@ -742,8 +742,8 @@ units, although global routing used less than a fifth of the Metal2 to Metal5 tr
 iteration it reported 1,069 violations for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for
 the units of 15,000 to 25,000 instances, nearly all Metal2 spacing and shorts next to cell pins. With four
 layouts at a time on eight cores, detailed routing of ``wci_ctl``, ``wci_fe`` and ``wci_sel`` took 85 to
-112 minutes each from their global routing. The layouts of the first set were made with the platform's
-tracks, before the change below.
+112 minutes each from their global routing. With the change below the same three units routed in 15 to
+36 minutes with two threads each.
 
 Routing tracks
 ~~~~~~~~~~~~~~
@@ -978,6 +978,10 @@ layouts at a time with two to four threads each.
      - 20,636
      - 32 min
      - 40 min
+   * - ``wci_sel`` (large)
+     - 12,456
+     - 19 min
+     - 23 min
 
 The small-build ``wci_env`` ran beside a test run of the whole suite, which slowed it. The rebuilt
 ``wci_stim`` starts from more violations. The small build (20,132 instances) finished in 102 minutes
