@@ -552,6 +552,21 @@ def t_stim_hop_change(test):
     test.setup["checks"] += ["chain", "no_drop", "records", "no_violation", "record_timing", "hop_backlog"]
 
 
+def ramp_from_violation(test, repair_mark=None):
+    # a phase width of 1 trips the checker in the next frame and is repaired at the boundary after
+    test.field("stim", "width", 1)
+    test.flush("stim")
+    test.commit()
+    test.cmd("wait_tick boundary 1")
+    test.cmd("wait_tick slot 1")
+    test.cmd("wait 1000")
+    if repair_mark:
+        test.mark(repair_mark)
+    test.field("stim", "width", 24)
+    test.flush("stim")
+    test.commit()
+
+
 def t_stim_clear_ramp(test):
     # every channel due once per budget spacing fills the window, so records reach the link all frame long
     standard_setup(test, hop=8, select=8)
@@ -562,16 +577,7 @@ def t_stim_clear_ramp(test):
     test.audio(concat(silence(0.002), speech_mix(test, 0.022, 0.4)))
     test.wait_ms(12)
     test.mark("violation")
-    test.field("stim", "width", 1)
-    test.flush("stim")
-    test.commit()
-    test.cmd("wait_tick boundary 1")
-    test.cmd("wait_tick slot 1")
-    test.cmd("wait 1000")
-    test.mark("repair")
-    test.field("stim", "width", 24)
-    test.flush("stim")
-    test.commit()
+    ramp_from_violation(test, repair_mark="repair")
     # the fourth slot after the repair carries the frame under a ceiling of 127
     test.cmd("wait_tick slot 4")
     test.cmd("wait 8000")
@@ -579,19 +585,6 @@ def t_stim_clear_ramp(test):
     test.write(regs.ADDR["CLEAR"], regs.CLEAR_LOCKOUT)
     test.wait_ms(3)
     test.setup["checks"] += ["chain", "no_drop", "records", "clear_ramp"]
-
-
-def ramp_from_violation(test):
-    # a phase width of 1 trips the checker in the next frame and is repaired at the boundary after
-    test.field("stim", "width", 1)
-    test.flush("stim")
-    test.commit()
-    test.cmd("wait_tick boundary 1")
-    test.cmd("wait_tick slot 1")
-    test.cmd("wait 1000")
-    test.field("stim", "width", 24)
-    test.flush("stim")
-    test.commit()
 
 
 def t_stim_clear_take(test):
