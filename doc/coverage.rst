@@ -138,7 +138,7 @@ Results
 =======
 
 The figures below come from ``make coverage`` after a complete ``make test`` in a clean clone, in which
-all 63 tests passed (12 unit tests, 46 top-level tests and 5 gates-open comparisons). The merge read 97
+all 64 tests passed (12 unit tests, 47 top-level tests and 5 gates-open comparisons). The merge read 98
 data files.
 
 .. list-table::

@@ -123,8 +123,8 @@ drawn from.
 
 All 30 rows build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
 clone, 26 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
-and m33 survived as known issues with their proofs passing. The run took 685 s of wall time with six
-jobs, beside three layouts. The register of the effective period moved the line of m33
+and m33 survived as known issues with their proofs passing. Its rows took 257 s of wall time with eight
+jobs on an otherwise idle machine, and the whole target with its proofs 7 minutes. The register of the effective period moved the line of m33
 from 41 to 42, and the run placed the row by its text.
 
 .. list-table::

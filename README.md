@@ -93,7 +93,7 @@ sign-off runs. None of them is a missing feature, a loss or corruption of data, 
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 63 of 63 passed in the last recorded `.ci/run` on a clean clone (12 unit tests, 46 top-level tests, 5 gates-open comparisons) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 64 of 64 passed in the last recorded `.ci/run` on a clean clone (12 unit tests, 47 top-level tests, 5 gates-open comparisons) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400 | `test-top-latency`, `test-top-latency-all-channel` |
@@ -117,7 +117,7 @@ sign-off runs. None of them is a missing feature, a loss or corruption of data, 
 | Reset in mid-traffic, with an access in the first cycle after it ends | passes | reset, reset-small and dr5-reset-hop4 pass. Every reset falls while the implant holds pulses due after it, and the first write completes without error two cycles after the release | `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
 | Forward link bits on the 2 Mb/s grid (32 cycles a bit), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests | `test` |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,801 s (47 minutes) in the CI run of the last landing, before stim-kept-interval-small was added. 117 minutes in the last recorded `.ci/run`, beside three layouts | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 1,189 s (20 minutes) on an idle 8-core machine, of which 12 minutes are `make test`, 1 minute `make formal` and 7 minutes `make mutants`. 2,831 s (47 minutes) beside up to four layouts, with the run at the lowest scheduling priority | `.ci/run` |
 
 ## Known issues
 
@@ -128,7 +128,6 @@ sign-off runs. None of them is a missing feature, a loss or corruption of data, 
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
 | No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Washoe-CI interface specification, section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
 | Under the planted record-FIFO fault, stim-worst-frame passes and the implant model reports no rule break | The checker replaces every repeated record by one without a pulse, so no overlap reaches the link, and e2e-hop16 fails on the fault through the checker and the model comparison. The worst frame was not seen to pop the FIFO with two records queued (Mutation testing, section Planted fault) |
-| `.ci/run` takes about 47 minutes, past its half-hour aim | Most of it is the top-level simulations of `make test`, 94 of the 117 minutes of a run beside three layouts, against 20 minutes of mutants and 2 of formal proofs |
 | The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
