@@ -111,7 +111,7 @@ sign-off runs. None of them is a missing feature, a loss or corruption of data, 
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
 | Mutants | 30 rows, 15 of them control, at most two waived | 26 killed, 2 waived as proven equivalent, 2 equivalent survivors (m32, m33) listed as known issues | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
-| Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim`, `formal-wci_stim_checker` (biphasic: phase width at least 2 ticks and interphase gap at least 1) and the implant checks of the top-level tests. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
+| Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
 | Early exit never changes a tree path: the bit-serial result equals a full-width compare | never broken | in every top-level test every vote equals the reference model's traversal, whose bit-serial compare is checked against the full-width compare. corner-threshold-equal has frames with every compare equal in all 12 bits on both signs | `test` (`test-top-corner-threshold-equal`) |
 | Reset in mid-traffic, with an access in the first cycle after it ends | passes | reset, reset-small and dr5-reset-hop4 pass. Every reset falls while the implant holds pulses due after it, and the first write completes without error two cycles after the release | `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
