@@ -143,6 +143,6 @@ sign-off runs. None of them is a missing feature, a loss or corruption of data, 
 | The first two mutant draws were run before they were committed | The first runs began 86 s before the table of the first draw was committed, and the rows of the second draw were run before their commit. Neither table was changed between its writing and its commit |
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
-| Paths between units are timed only on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay |
+| Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
 
-What was not run for this release, and is still needed, is listed in Washoe-CI implementation, section Not run.
+What was not run for this release is listed in Washoe-CI implementation, section Not run.
