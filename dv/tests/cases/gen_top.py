@@ -567,15 +567,19 @@ def ramp_from_violation(test, repair_mark=None):
     test.commit()
 
 
-def t_stim_clear_ramp(test):
+def ramp_setup(test, ramp_frames, speech_seconds):
     # every channel due once per budget spacing fills the window, so records reach the link all frame long
     standard_setup(test, hop=8, select=8)
     test.field("stim", "period", 0)
-    test.field("stim", "ramp_frames", 8)
+    test.field("stim", "ramp_frames", ramp_frames)
     test.flush("stim")
     test.commit()
-    test.audio(concat(silence(0.002), speech_mix(test, 0.022, 0.4)))
+    test.audio(concat(silence(0.002), speech_mix(test, speech_seconds, 0.4)))
     test.wait_ms(12)
+
+
+def t_stim_clear_ramp(test):
+    ramp_setup(test, 8, 0.022)
     test.mark("violation")
     ramp_from_violation(test, repair_mark="repair")
     # the fourth slot after the repair carries the frame under a ceiling of 127
@@ -588,13 +592,7 @@ def t_stim_clear_ramp(test):
 
 
 def t_stim_clear_take(test):
-    standard_setup(test, hop=8, select=8)
-    test.field("stim", "period", 0)
-    test.field("stim", "ramp_frames", 4)
-    test.flush("stim")
-    test.commit()
-    test.audio(concat(silence(0.002), speech_mix(test, 0.026, 0.4)))
-    test.wait_ms(12)
+    ramp_setup(test, 4, 0.026)
 
     # The third slot after the repair steps the ramp to a ceiling of 63, which is sampled 17 cycles after
     # the take. The wait_tick returns in the slot cycle or the one after, so the clear lands 8 or 9 cycles
