@@ -106,8 +106,7 @@ elab-%:
 TEST_JOBS ?= $(JOBS)
 SUITE_UNITS := $(patsubst %,$(BUILD_DIR)/results/%.status,$(filter-out test-top-% test-gates-%,$(TESTS)))
 SUITE_CHECKS := $(patsubst %,$(BUILD_DIR)/results/%.status,$(filter test-top-% test-gates-%,$(TESTS)))
-SUITE_RUNS := $(filter-out $(SUITE_ORDER_RUNS),$(TOP_RUNS) $(SUITE_UNITS)) \
-	$(filter $(TOP_RUNS) $(SUITE_UNITS),$(SUITE_ORDER_RUNS))
+SUITE_RUNS := $(call suite_order,$(TOP_RUNS) $(SUITE_UNITS))
 
 # The top-level binaries and programs are made first. make coverage takes the unit data files that are
 # newer than their log, so that log must be complete before any unit test starts. One parallel make then

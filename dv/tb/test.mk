@@ -214,7 +214,8 @@ SUITE_ORDER := \
 
 SUITE_ORDER_RUNS := $(foreach name,$(SUITE_ORDER),$(if $(filter test-%,$(name)), \
 	$(BUILD_DIR)/results/$(name).status,$(BUILD_DIR)/$(name)/sim.status))
-TOP_RUNS := $(filter-out $(SUITE_ORDER_RUNS),$(TOP_RUNS)) $(filter $(TOP_RUNS),$(SUITE_ORDER_RUNS))
+suite_order = $(filter-out $(SUITE_ORDER_RUNS),$(1)) $(filter $(1),$(SUITE_ORDER_RUNS))
+TOP_RUNS := $(call suite_order,$(TOP_RUNS))
 
 # The activity over the full 0.5 s workload takes too long for the suite and runs with make
 # activity-full, on a binary without coverage. Threads are left out because they run several times
