@@ -79,6 +79,34 @@ h, the next boundary period is n + h. A commit takes effect in a boundary cycle,
 from the boundary at which it is committed. The boundaries, slots and commits keep running while the path
 is asleep. Only ``frame_start`` and ``slot_frame`` are suppressed.
 
+Corrections
+-----------
+
+wci_bil of a follower steers the timebase with two kinds of correction (``wci_steer_t``). Both keep
+the tick structure of every sample period intact, so every sample has exactly 80 ``pdm``, 32 ``tdm_bit``
+and 125 ``link_bit`` strobes and one ``sample`` strobe.
+
+A fine correction lengthens or shortens one sample period by one cycle. A request (``steer.fine`` high
+for one cycle, ``steer.lengthen`` giving the direction) is applied in the next cycle with
+c = 2001. For a lengthening the cycle number and the PDM and TDM phase counters hold for one cycle, so c
+= 2001 lasts two cycles and the sample period has 4,001 cycles. For a shortening they advance by two, so
+c = 2001 is skipped and the sample period has 3,999 cycles. Cycle 2001 carries no strobe and no pin
+edge, so no strobe is repeated or lost. The corrected sample has one PDM clock high phase of 26 or 24
+cycles, one TDM bit clock high phase of 64 or 62 cycles and one link tick interval of 33 or 31 cycles.
+A request while one is waiting is ignored, so at most one correction is applied per sample period.
+
+A coarse correction lengthens one slot interval by k whole samples (``steer.coarse`` high for one
+cycle, ``steer.samples`` = k, 1 to 62). The timebase adds k sample periods to the interval in progress,
+so its boundary and its slot come k sample periods later. A request in a boundary period between the
+boundary and its slot is held until the slot and then lengthens the next interval, so a boundary and its
+slot are always in the same period and 2,400 cycles apart. A request while a coarse step is waiting or
+in progress is ignored. The slot that ends the lengthened interval has ``timebase.coarse`` = k in its
+cycle. ``timebase.coarse`` is zero in every other cycle. The analysis frame that starts at the delayed
+boundary covers hop + k new samples.
+
+``timebase.cycle`` is c in every cycle. The leader and a unit with the role off never request a
+correction, so their timebase is unchanged.
+
 Sleep and wake
 --------------
 

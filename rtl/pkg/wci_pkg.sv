@@ -15,6 +15,10 @@ package wci_pkg;
   localparam int unsigned HOP_MAX = 32;
   localparam int unsigned HOP_W = 6;
   localparam int unsigned FRAME_ID_W = 8;
+  localparam int unsigned CYCLE_W = 12;
+  localparam int unsigned SLOT_PHASE = BOUNDARY_PHASE + START_DELAY_TICKS * LINK_BIT_PERIOD;
+  // a cycle with no strobe and no pin edge, where the fine corrections stall or skip
+  localparam int unsigned CORRECTION_CYCLE = 2001;
 
   // sample and frame path
   localparam int unsigned SAMPLE_W = 20;
@@ -52,6 +56,10 @@ package wci_pkg;
   localparam int unsigned SELECT_MAX = 12;
   localparam int unsigned ZC_CHANNELS = 4;
 
+  // bilateral synchronization
+  localparam int unsigned BIL_ERROR_W = 18;
+  localparam int unsigned BIL_FREQ_W = 18;
+
   // forward link
   localparam int unsigned SEQ_W = 8;
   localparam logic [7:0] LINK_SYNC = 8'hA7;
@@ -83,9 +91,10 @@ package wci_pkg;
     UNIT_SEL  = 4'd7,
     UNIT_MAP  = 4'd8,
     UNIT_STIM = 4'd9,
-    UNIT_LINK = 4'd10
+    UNIT_LINK = 4'd10,
+    UNIT_BIL  = 4'd11
   } wci_unit_e;
-  localparam int unsigned UNIT_COUNT = 11;
+  localparam int unsigned UNIT_COUNT = 12;
 
   // register blocks, one per unit, 0x20 bytes apart from REG_BLOCK_BASE
   typedef enum logic [3:0] {
@@ -100,9 +109,10 @@ package wci_pkg;
     BLOCK_SEL  = 4'd8,
     BLOCK_MAP  = 4'd9,
     BLOCK_STIM = 4'd10,
-    BLOCK_LINK = 4'd11
+    BLOCK_LINK = 4'd11,
+    BLOCK_BIL  = 4'd12
   } wci_block_e;
-  localparam int unsigned BLOCK_COUNT = 12;
+  localparam int unsigned BLOCK_COUNT = 13;
   localparam logic [APB_ADDR_W-1:0] REG_BLOCK_BASE = 16'h0100;
 
   // live registers
@@ -119,6 +129,10 @@ package wci_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_FAULT = 16'h0028;
   localparam logic [APB_ADDR_W-1:0] ADDR_COMPLIANCE = 16'h002C;
   localparam logic [APB_ADDR_W-1:0] ADDR_TELEMETRY = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BIL_PHASE = 16'h0034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BIL_FREQ = 16'h0038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BIL_DISCARD = 16'h003C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BIL_PEER = 16'h0040;
 
   // table regions, reached over the configuration bus, by address bits 15:12
   localparam logic [3:0] REGION_ENV = 4'h1;
@@ -146,6 +160,20 @@ package wci_pkg;
     logic [HOP_W-1:0] hop;
     logic [FRAME_ID_W-1:0] frame_id;
   } wci_tick_t;
+
+  // timebase position and coarse step, ctl to bil and stim
+  typedef struct packed {
+    logic [CYCLE_W-1:0] cycle;
+    logic [HOP_W-1:0] coarse;
+  } wci_timebase_t;
+
+  // timebase corrections, bil to ctl, each request one cycle wide
+  typedef struct packed {
+    logic fine;
+    logic lengthen;
+    logic coarse;
+    logic [HOP_W-1:0] samples;
+  } wci_steer_t;
 
   // host actions that take effect at once, one cycle wide
   typedef struct packed {
@@ -323,6 +351,27 @@ package wci_pkg;
     electrode_mask_t compliance;
   } wci_link_status_t;
 
+  // last valid message of the other processor
+  typedef struct packed {
+    logic valid;
+    logic role;
+    logic [HOP_W-1:0] hop;
+    logic [7:0] slot;
+    logic [3:0] status;
+  } wci_bil_peer_t;
+
+  typedef struct packed {
+    logic locked;
+    logic lock_event;
+    logic unlock_event;
+    logic conflict_event;
+    logic mismatch_event;
+    logic discard_event;
+    logic signed [BIL_ERROR_W-1:0] phase_error;
+    logic signed [BIL_FREQ_W-1:0] freq;
+    wci_bil_peer_t peer;
+  } wci_bil_status_t;
+
   // top-level status outputs
   typedef struct packed {
     logic asleep;
@@ -332,16 +381,20 @@ package wci_pkg;
   } wci_status_t;
 
   // interrupt bits
-  typedef enum logic [2:0] {
-    IRQ_IMAGE_ERROR = 3'd0,
-    IRQ_CHECKER     = 3'd1,
-    IRQ_TELEMETRY   = 3'd2,
-    IRQ_COMPLIANCE  = 3'd3,
-    IRQ_FAULT       = 3'd4,
-    IRQ_DROP        = 3'd5,
-    IRQ_OVERFLOW    = 3'd6
+  typedef enum logic [3:0] {
+    IRQ_IMAGE_ERROR  = 4'd0,
+    IRQ_CHECKER      = 4'd1,
+    IRQ_TELEMETRY    = 4'd2,
+    IRQ_COMPLIANCE   = 4'd3,
+    IRQ_FAULT        = 4'd4,
+    IRQ_DROP         = 4'd5,
+    IRQ_OVERFLOW     = 4'd6,
+    IRQ_BIL_CONFLICT = 4'd7,
+    IRQ_BIL_MISMATCH = 4'd8,
+    IRQ_BIL_LOCK     = 4'd9,
+    IRQ_BIL_UNLOCK   = 4'd10
   } wci_irq_e;
-  localparam int unsigned IRQ_COUNT = 7;
+  localparam int unsigned IRQ_COUNT = 11;
 
   // per-unit register layouts and state enums
   `include "wci_ctl_types.svh"
@@ -356,5 +409,6 @@ package wci_pkg;
   `include "wci_map_types.svh"
   `include "wci_stim_types.svh"
   `include "wci_link_types.svh"
+  `include "wci_bil_types.svh"
 
 endpackage
