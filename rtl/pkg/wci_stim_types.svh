@@ -26,8 +26,10 @@ localparam wci_stim_cfg_t STIM_CFG_RESET = '{
 };
 
 // scheduler timing
-localparam int unsigned STIM_DUE_W = 18;
-localparam int unsigned STIM_TIME_W = 14;
+localparam int unsigned STIM_DUE_W = 19;
+localparam int unsigned STIM_TIME_W = 16;
+localparam int unsigned STIM_STEP_W = 14;
+localparam int unsigned STIM_COARSE_MAX = 62;
 localparam int unsigned STIM_PERIOD_W = 16;
 localparam int unsigned STIM_STAGGER_SHIFT = 6;
 localparam int unsigned STIM_FORGET_TICKS = 4096;

@@ -94,6 +94,8 @@ module wci_sel_zc
   logic crossing;
 
   // hop timing
+  logic [OFFSET_W-1:0] hop_ticks;
+  logic stamp_in_hop;
   logic [OFFSET_W-1:0] hop_offset_q;
   logic [OFFSET_W-1:0] sample_offset_q;
   logic hop_full_q;
@@ -345,6 +347,11 @@ module wci_sel_zc
     end
   end
 
+  // A coarse step lengthens the interval past hop samples. The stamp stops at the hop length, so
+  // it never wraps, and a crossing in the added samples is not recorded.
+  assign hop_ticks = OFFSET_W'({tick_i.hop, 7'b0} - {5'b0, tick_i.hop, 2'b0} + {7'b0, tick_i.hop});
+  assign stamp_in_hop = sample_offset_q < hop_ticks;
+
   // crossings of the running hop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,9 +363,9 @@ module wci_sel_zc
     end else begin
       if (process_sample) begin
         sample_offset_q <= hop_offset_q;
-        hop_offset_q    <= hop_offset_q + TicksPerSample;
+        if (hop_offset_q < hop_ticks) hop_offset_q <= hop_offset_q + TicksPerSample;
       end
-      if (high_valid_q && result_term == TermIndexW'(ZC_TERMS - 1) && crossing &&
+      if (high_valid_q && result_term == TermIndexW'(ZC_TERMS - 1) && crossing && stamp_in_hop &&
           !found_q[result_channel]) begin
         found_q[result_channel]        <= 1'b1;
         found_offset_q[result_channel] <= sample_offset_q;
@@ -395,7 +402,6 @@ module wci_sel_zc
     tick_i.frame_start,
     tick_i.slot,
     tick_i.slot_frame,
-    tick_i.hop,
     tick_i.frame_id,
     acc_total[ZC_COEF_FRAC-1:0]
   };
@@ -409,6 +415,7 @@ module wci_sel_zc
   `WCI_ASSERT_NEVER(sample_while_issuing_a, process_sample && issuing_q, clk_i, rst_ni)
   `WCI_ASSERT_NEVER(boundary_while_filtering_a,
                     awake_boundary && (issuing_q || product_valid || high_valid_q), clk_i, rst_ni)
+  `WCI_ASSERT(stamp_bounded_a, hop_offset_q <= OFFSET_W'(TICKS_PER_SAMPLE * HOP_MAX), clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(response_known_a, {ack_q, zc_valid_q}, clk_i, rst_ni)
 
 endmodule

@@ -10,6 +10,7 @@ module wci_stim
     input  logic             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  wci_tick_t        tick_i,
+    input  wci_timebase_t    timebase_i,
     input  wci_stim_cfg_t    cfg_i,
     input  wci_strategy_t    strategy_i,
     input  wci_command_t     command_i,
@@ -266,6 +267,15 @@ module wci_stim
 
   assign active = link_req_i.take && cfg_i.enable && !guard_locked && holdoff_done_q;
 
+  // epoch step, the new window plus the samples of a coarse step
+  logic [STIM_STEP_W-1:0] coarse_ticks;
+  logic [STIM_STEP_W-1:0] step_ticks;
+  logic [STIM_STEP_W-1:0] step_ticks_q;
+
+  assign coarse_ticks = {1'b0, timebase_i.coarse, 7'b0} - {6'b0, timebase_i.coarse, 2'b0}
+                      + {8'b0, timebase_i.coarse};
+  assign step_ticks = STIM_STEP_W'(window_ticks) + coarse_ticks;
+
   // scheduler
   logic [OFFSET_W-1:0] window_ticks_q;
   logic ceiling_busy;
@@ -278,7 +288,10 @@ module wci_stim
   logic sched_busy;
 
   always_ff @(posedge clk_i) begin
-    if (tick_i.slot) window_ticks_q <= window_ticks;
+    if (tick_i.slot) begin
+      window_ticks_q <= window_ticks;
+      step_ticks_q   <= step_ticks;
+    end
   end
 
   wci_stim_sched u_sched (
@@ -288,6 +301,7 @@ module wci_stim
       .take_i        (link_req_i.take),
       .active_i      (active),
       .window_ticks_i(window_ticks_q),
+      .step_ticks_i  (step_ticks_q),
       .selected_i    (selected_q),
       .zc_valid_i    (zc_valid_q),
       .zc_offset_i   (zc_offset_q),
@@ -402,6 +416,7 @@ module wci_stim
       .slot_i        (tick_i.slot),
       .window_i      (window_q),
       .hop_i         (tick_i.hop),
+      .coarse_i      (timebase_i.coarse),
       .clear_i       (command_i.clear_lockout),
       .ramp_frames_i (cfg_i.ramp_frames),
       .spacing_i     (spacing),
@@ -455,7 +470,7 @@ module wci_stim
                            command_i.clear_compliance, command_i.clear_telemetry,
                            command_i.telemetry_request, command_i.telemetry_electrode,
                            cfg_i.reserved_w0, cfg_i.reserved_w0b,
-                           cfg_i.reserved_w1, cfg_req_i.wdata[31:16]};
+                           cfg_i.reserved_w1, cfg_req_i.wdata[31:16], timebase_i.cycle};
 
   // handshakes
   `WCI_ASSERT_HANDSHAKE(pulse_handshake_a, pulse_o.valid, pulse_ready_i, pulse_o, clk_i, rst_ni)
@@ -480,19 +495,19 @@ module wci_stim
   time_t emitted_end_q;
   logic  emitted_valid_q;
   logic  handover;
-  time_t window_time;
+  time_t epoch_time;
   time_t handover_start;
 
   assign handover = pulse_o.valid && pulse_ready_i && pulse_o.present;
-  assign window_time = $signed({2'b0, window_ticks_q});
-  assign handover_start = $signed({2'b0, pulse_o.offset});
+  assign epoch_time = time_t'(step_ticks_q);
+  assign handover_start = time_t'(pulse_o.offset);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       emitted_valid_q <= 1'b0;
     end else if (window_q) begin
       emitted_valid_q <= emitted_valid_q
-                      && emitted_end_q - window_time >= -time_t'(STIM_FORGET_TICKS);
+                      && emitted_end_q - epoch_time >= -time_t'(STIM_FORGET_TICKS);
     end else if (handover) begin
       emitted_valid_q <= 1'b1;
     end
@@ -500,25 +515,43 @@ module wci_stim
 
   always_ff @(posedge clk_i) begin
     if (window_q) begin
-      emitted_start_q <= emitted_start_q - window_time;
-      emitted_end_q   <= emitted_end_q - window_time;
+      emitted_start_q <= emitted_start_q - epoch_time;
+      emitted_end_q   <= emitted_end_q - epoch_time;
     end else if (handover) begin
       emitted_start_q <= handover_start;
-      emitted_end_q <= handover_start + $signed(
-          {5'b0, pulse_o.width, 1'b0}
-      ) + $signed(
-          {8'b0, pulse_o.gap}
-      );
+      emitted_end_q   <= handover_start + time_t'({pulse_o.width, 1'b0}) + time_t'(pulse_o.gap);
     end
   end
 
+  // hop and coarse step of the last slot, for the step rule
+  logic [HOP_W-1:0] slot_hop_q;
+  logic [HOP_W-1:0] slot_coarse_q;
+  int slot_window;
+  int slot_step;
+
+  always_ff @(posedge clk_i) begin
+    if (tick_i.slot) begin
+      slot_hop_q    <= tick_i.hop;
+      slot_coarse_q <= timebase_i.coarse;
+    end
+  end
+
+  assign slot_window = TICKS_PER_SAMPLE * int'(slot_hop_q);
+  assign slot_step   = TICKS_PER_SAMPLE * (int'(slot_hop_q) + int'(slot_coarse_q));
+
+  `WCI_ASSERT(coarse_range_a, !tick_i.slot || timebase_i.coarse <= HOP_W'(STIM_COARSE_MAX), clk_i,
+              rst_ni)
+  `WCI_ASSERT(epoch_step_a, !window_q || int'(step_ticks_q) == slot_step, clk_i, rst_ni)
+  `WCI_ASSERT(window_in_step_a, !window_q || int'(window_ticks_q) == slot_window, clk_i, rst_ni)
+
   `WCI_ASSERT(offset_in_window_a, !handover || pulse_o.offset < window_ticks_q, clk_i, rst_ni)
-  `WCI_ASSERT(no_overlap_a,
-              !handover || !emitted_valid_q || handover_start >= emitted_end_q + $signed
-              ({6'b0, cfg_i.min_gap}), clk_i, rst_ni)
+  `WCI_ASSERT(
+      no_overlap_a,
+      !handover || !emitted_valid_q || handover_start >= emitted_end_q + time_t'(cfg_i.min_gap),
+      clk_i, rst_ni)
   `WCI_ASSERT(budget_spacing_a,
-              !handover || !emitted_valid_q || handover_start >= emitted_start_q + $signed
-              ({6'b0, spacing}), clk_i, rst_ni)
+              !handover || !emitted_valid_q || handover_start >= emitted_start_q + time_t'(spacing),
+              clk_i, rst_ni)
   `WCI_ASSERT(
       biphasic_a,
       !handover || (pulse_o.width >= PHASE_W'(STIM_WIDTH_MIN) && pulse_o.gap >= GAP_W'(STIM_GAP_MIN)),

@@ -14,6 +14,7 @@ module wci_stim_checker
     input logic             slot_i,
     input logic             window_i,
     input logic [HOP_W-1:0] hop_i,
+    input logic [HOP_W-1:0] coarse_i,
     input logic             clear_i,
     input logic [      7:0] ramp_frames_i,
     input logic [      7:0] spacing_i,
@@ -44,10 +45,15 @@ module wci_stim_checker
 
   typedef logic signed [STIM_TIME_W-1:0] time_t;
 
-  // own window length, from the hop
+  // own window length and epoch step, from the hop and the coarse step at the slot
   logic [OFFSET_W-1:0] window_ticks_q;
+  logic [STIM_STEP_W-1:0] step_ticks_q;
   logic [OFFSET_W-1:0] hop_ticks;
+  logic [HOP_W:0] step_samples;
+  logic [STIM_STEP_W-1:0] step_ticks;
   assign hop_ticks = OFFSET_W'({hop_i, 7'b0} - {5'b0, hop_i, 2'b0} + {7'b0, hop_i});
+  assign step_samples = {1'b0, hop_i} + {1'b0, coarse_i};
+  assign step_ticks = {step_samples, 7'b0} - {5'b0, step_samples, 2'b0} + {7'b0, step_samples};
 
   // a record enters only when the output queue will have room for everything in flight
   logic [1:0] flight_q;
@@ -65,7 +71,7 @@ module wci_stim_checker
   logic  static_fail;
   time_t offset;
 
-  assign offset = time_t'({2'b0, record_i.offset});
+  assign offset = time_t'(record_i.offset);
   assign static_fail = record_i.offset >= window_ticks_q
                      || record_i.width < PHASE_W'(STIM_WIDTH_MIN)
                      || record_i.gap < GAP_W'(STIM_GAP_MIN);
@@ -105,7 +111,7 @@ module wci_stim_checker
       stage_record_q[0] <= record_i;
       stage_fail_q[0] <= static_fail;
       stage_limit_q[0] <= limit_i;
-      stage_end_q[0] <= offset + time_t'({5'b0, record_i.width, 1'b0}) + time_t'({8'b0, record_i.gap});
+      stage_end_q[0] <= offset + time_t'({record_i.width, 1'b0}) + time_t'(record_i.gap);
     end
     if (flight_q[0]) begin
       stage_record_q[1] <= stage_record_q[0];
@@ -128,31 +134,30 @@ module wci_stim_checker
   logic  pass;
 
   assign verdict_present = flight_q[1] && stage_record_q[1].present;
-  assign verdict_offset = time_t'({2'b0, stage_record_q[1].offset});
-  assign after_end = prev_end_q + time_t'({6'b0, min_gap_i});
-  assign after_start = prev_start_q + time_t'({6'b0, spacing_i});
+  assign verdict_offset = time_t'(stage_record_q[1].offset);
+  assign after_end = prev_end_q + time_t'(min_gap_i);
+  assign after_start = prev_start_q + time_t'(spacing_i);
   assign violation = verdict_present && (stage_fail_q[1] || charge > $signed(
       {2'b0, stage_limit_q[1]}
   ) || (prev_valid_q && (verdict_offset < after_end || verdict_offset < after_start)));
   assign pass = verdict_present && !violation;
-  assign shifted_end = prev_end_q - time_t'({2'b0, window_ticks_q});
+  assign shifted_end = prev_end_q - time_t'(step_ticks_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_valid_q <= 1'b0;
-    end else begin
-      if (window_i) begin
-        prev_valid_q <= prev_valid_q && shifted_end >= -time_t'(STIM_FORGET_TICKS);
-      end else if (pass) begin
-        prev_valid_q <= 1'b1;
-      end
+    end else if (window_i) begin
+      prev_valid_q <= prev_valid_q && shifted_end >= -time_t'(STIM_FORGET_TICKS);
+    end else if (pass) begin
+      prev_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (slot_i) window_ticks_q <= hop_ticks;
+    if (slot_i) step_ticks_q <= step_ticks;
     if (window_i) begin
-      prev_start_q <= prev_start_q - time_t'({2'b0, window_ticks_q});
+      prev_start_q <= prev_start_q - time_t'(step_ticks_q);
       prev_end_q   <= shifted_end;
     end else if (pass) begin
       prev_start_q <= verdict_offset;
@@ -273,5 +278,23 @@ module wci_stim_checker
   `WCI_ASSERT_HANDSHAKE(pulse_held_a, pulse_o.valid, pulse_ready_i, pulse_o, clk_i, rst_ni)
   `WCI_ASSERT(ceiling_in_ramp_a, guard_q != STIM_GUARD_NORMAL || ceiling_q == '1, clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(guard_known_a, guard_q, clk_i, rst_ni)
+
+`ifndef SYNTHESIS
+  // the step is the window plus 125 ticks for every sample of the coarse step
+  logic [HOP_W-1:0] coarse_q;
+
+  always_ff @(posedge clk_i) begin
+    if (slot_i) coarse_q <= coarse_i;
+  end
+
+  `WCI_ASSERT(
+      epoch_step_a,
+      !window_i || int'(step_ticks_q) == int'(window_ticks_q) + TICKS_PER_SAMPLE * int'(coarse_q),
+      clk_i, rst_ni)
+  `WCI_ASSERT(
+      offset_before_gap_a,
+      !pass || int'(verdict_offset) + TICKS_PER_SAMPLE * int'(coarse_q) < int'(step_ticks_q),
+      clk_i, rst_ni)
+`endif
 
 endmodule

@@ -15,6 +15,7 @@ module wci_stim_sched
     input logic                                   take_i,
     input logic                                   active_i,
     input logic [     OFFSET_W-1:0]               window_ticks_i,
+    input logic [  STIM_STEP_W-1:0]               step_ticks_i,
     input logic [CHANNEL_COUNT-1:0]               selected_i,
     input logic [CHANNEL_COUNT-1:0]               zc_valid_i,
     input logic [CHANNEL_COUNT-1:0][OFFSET_W-1:0] zc_offset_i,
@@ -63,9 +64,11 @@ module wci_stim_sched
   logic [CHANNEL_W-1:0] pick_channel_q;
   due_t pick_due_q;
 
-  // window and rules in the units of the timers
+  // window, epoch step and rules in the units of the timers
   wide_t window_due;
   time_t window_time;
+  wide_t epoch_due;
+  time_t epoch_time;
   time_t step_ticks;
   time_t after_end;
   time_t after_start;
@@ -73,6 +76,8 @@ module wci_stim_sched
 
   assign window_due = wide_t'({window_ticks_i, 4'b0});
   assign window_time = time_t'({1'b0, window_ticks_i});
+  assign epoch_due = wide_t'({step_ticks_i, 4'b0});
+  assign epoch_time = time_t'({1'b0, step_ticks_i});
   assign step_ticks = time_t'({1'b0, length_i}) + time_t'({6'b0, min_gap_i}) < time_t'({6'b0, spacing_i})
                     ? time_t'({6'b0, spacing_i}) : time_t'({1'b0, length_i}) + time_t'({6'b0, min_gap_i});
 
@@ -85,8 +90,9 @@ module wci_stim_sched
     if (prev_valid_q && after_start > first_earliest) first_earliest = after_start;
   end
 
-  // One adder per channel serves the window update, the catch-up and the carried flags. It adds
-  // the channel's period in a catch-up cycle and subtracts the window otherwise.
+  // One adder per channel serves the window update, the catch-up and the carried flags. It
+  // subtracts the epoch step in the window update, adds the channel's period in a catch-up cycle
+  // and subtracts the window otherwise.
   wide_t earliest_due;
   wide_t [CHANNEL_COUNT-1:0] channel_step;
   wide_t [CHANNEL_COUNT-1:0] moved;
@@ -96,7 +102,8 @@ module wci_stim_sched
 
   always_comb begin
     for (int c = 0; c < CHANNEL_COUNT; c++) begin
-      if (state_q != STIM_SCHED_CATCH) channel_step[c] = -window_due;
+      if (state_q == STIM_SCHED_IDLE) channel_step[c] = -epoch_due;
+      else if (state_q != STIM_SCHED_CATCH) channel_step[c] = -window_due;
       else if (zc_frame_q[c]) channel_step[c] = window_due;
       else channel_step[c] = wide_t'({1'b0, period_i});
       moved[c]  = wide_t'(due_q[c]) + channel_step[c];
@@ -230,8 +237,8 @@ module wci_stim_sched
             due_d[c] = due_t'(shifted);
           end
           carried_d    = '0;
-          prev_start_d = prev_start_q - window_time;
-          prev_end_d   = prev_end_q - window_time;
+          prev_start_d = prev_start_q - epoch_time;
+          prev_end_d   = prev_end_q - epoch_time;
           if (!prev_valid_q || prev_end_d < -time_t'(STIM_FORGET_TICKS)) prev_valid_d = 1'b0;
           if (take_i) state_d = STIM_SCHED_START;
         end
@@ -331,10 +338,12 @@ module wci_stim_sched
 
   // timers stay inside their width
   logic [CHANNEL_COUNT-1:0] advance_fits;
+  logic [CHANNEL_COUNT-1:0] kept_fits;
 
   always_comb begin
     for (int c = 0; c < CHANNEL_COUNT; c++) begin
       advance_fits[c] = !behind[c] || wide_t'(due_t'(moved[c])) == moved[c];
+      kept_fits[c] = !(carried_q[c] && active_i) || wide_t'(due_t'(moved[c])) == moved[c];
     end
   end
 
@@ -343,6 +352,10 @@ module wci_stim_sched
   `WCI_ASSERT(emitted_in_window_a, !(emit_o && !last_o) || start < window_time, clk_i, rst_ni)
   `WCI_ASSERT(earliest_not_negative_a,
               !(state_q == STIM_SCHED_CATCH || state_q == STIM_SCHED_PLACE) || earliest_q >= 0,
+              clk_i, rst_ni)
+  `WCI_ASSERT(step_covers_window_a, !window_i || step_ticks_i >= STIM_STEP_W'(window_ticks_i),
+              clk_i, rst_ni)
+  `WCI_ASSERT(window_update_fits_a, !(state_q == STIM_SCHED_IDLE && window_i) || kept_fits == '1,
               clk_i, rst_ni)
   `WCI_ASSERT(catch_up_fits_a, state_q != STIM_SCHED_CATCH || advance_fits == '1, clk_i, rst_ni)
   `WCI_ASSERT(next_due_fits_a, !(emit_o && !last_o) || wide_t'(due_t'(next_due)) == next_due,
