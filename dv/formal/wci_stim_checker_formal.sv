@@ -7,6 +7,7 @@ module wci_stim_checker_formal
     input logic                                                   slot_i,
     input logic                                                   commit_i,
     input logic           [          HOP_W-1:0]                   hop_i,
+    input logic           [          HOP_W-1:0]                   coarse_i,
     input logic                                                   clear_i,
     input logic           [                7:0]                   ramp_frames_i,
     input logic           [                7:0]                   spacing_i,
@@ -66,6 +67,7 @@ module wci_stim_checker_formal
       .slot_i        (slot_i),
       .window_i      (window_q),
       .hop_i         (hop_i),
+      .coarse_i      (coarse_i),
       .clear_i       (clear_i),
       .ramp_frames_i (ramp_frames_i),
       .spacing_i     (spacing),
@@ -115,6 +117,7 @@ module wci_stim_checker_formal
   always_comb begin
     if (init_q) assume (!rst_ni);
     if (slot_i) assume (hop_i >= HOP_W'(HOP_MIN) && hop_i <= HOP_W'(HOP_MAX));
+    if (slot_i) assume (coarse_i <= HOP_W'(STIM_COARSE_MAX));
     if (slot_i || commit_i) assume (empty);
     if (record_valid_i) assume (windowed_q && !window_q);
     if (record_wait_q) assume (record_valid_i && record_i == record_q);
@@ -134,6 +137,7 @@ module wci_stim_checker_formal
       .check_i        (rst_ni && !init_q),
       .slot_i         (slot_i),
       .hop_i          (hop_i),
+      .coarse_i       (coarse_i),
       .handover_i     (handover),
       .pulse_i        (pulse),
       .queued_i       (u_dut.u_output.entry_q),
@@ -143,12 +147,14 @@ module wci_stim_checker_formal
       .spacing_i      (spacing),
       .window_i       (window_q),
       .checker_ticks_i(u_dut.window_ticks_q),
+      .checker_step_i (u_dut.step_ticks_q),
       .checker_valid_i(u_dut.prev_valid_q),
       .checker_start_i(u_dut.prev_start_q),
       .checker_end_i  (u_dut.prev_end_q),
       .slotted_o      (slotted),
       .prev_valid_o   (shadow_valid),
-      .prev_start_o   (shadow_start)
+      .prev_start_o   (shadow_start),
+      .step_ticks_o   ()
   );
 
   // checker state, so that the proof is inductive
@@ -167,6 +173,8 @@ module wci_stim_checker_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
       cover (handover && pulse.present && shadow_valid && shadow_start < 0 && pulse.code != '0);
+      cover (handover && pulse.present && shadow_valid && shadow_start < 0
+             && u_shadow.step_ticks_q > u_shadow.window_ticks_q);
       cover (u_dut.violation && !u_dut.stage_fail_q[1] && u_dut.prev_valid_q
              && u_dut.verdict_offset >= u_dut.after_end
              && u_dut.verdict_offset >= u_dut.after_start);

@@ -9,6 +9,8 @@ module wci_stim_formal
     input logic                             link_bit_i,
     input logic                             commit_i,
     input logic            [     HOP_W-1:0] hop_i,
+    input logic            [     HOP_W-1:0] coarse_i,
+    input logic            [   CYCLE_W-1:0] cycle_i,
     input logic            [FRAME_ID_W-1:0] frame_id_i,
     input wci_stim_cfg_t                    cfg_i,
     input wci_strategy_t                    strategy_i,
@@ -22,6 +24,7 @@ module wci_stim_formal
   localparam int unsigned Depth = STIM_OUTPUT_DEPTH;
 
   wci_tick_t tick;
+  wci_timebase_t timebase;
   wci_stim_cfg_t cfg_q;
   wci_stim_cfg_t cfg;
   wci_cfg_rsp_t cfg_rsp;
@@ -42,6 +45,8 @@ module wci_stim_formal
     tick.frame_id = frame_id_i;
   end
 
+  assign timebase = '{cycle: cycle_i, coarse: coarse_i};
+
   // committed configuration moves only at a commit
   assign cfg = commit_i ? cfg_i : cfg_q;
 
@@ -53,6 +58,7 @@ module wci_stim_formal
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .tick_i           (tick),
+      .timebase_i       (timebase),
       .cfg_i            (cfg),
       .strategy_i       (strategy_i),
       .command_i        (command_i),
@@ -118,6 +124,7 @@ module wci_stim_formal
     if (init_q) assume (!rst_ni);
     if (slot_frame_i) assume (slot_i);
     assume (hop_i >= HOP_W'(HOP_MIN) && hop_i <= HOP_W'(HOP_MAX));
+    if (slot_i) assume (coarse_i <= HOP_W'(STIM_COARSE_MAX));
     if (slot_i) assume (!commit_i && !open_q && !take_q);
     if (commit_i) assume (!open_q && !take_q);
     if (map_wait_q) assume (map_i == map_q);
@@ -129,6 +136,7 @@ module wci_stim_formal
   wci_pulse_rec_t [Depth-1:0] queued;
   logic [Depth-1:0] queued_used;
   logic slotted;
+  logic signed [15:0] shadow_step;
 
   assign spacing = cfg.spacing < 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg.spacing;
   assign queued = u_dut.u_checker.u_output.entry_q;
@@ -140,6 +148,7 @@ module wci_stim_formal
       .check_i        (rst_ni && !init_q),
       .slot_i         (slot_i),
       .hop_i          (hop_i),
+      .coarse_i       (coarse_i),
       .handover_i     (handover),
       .pulse_i        (pulse),
       .queued_i       (queued),
@@ -149,12 +158,14 @@ module wci_stim_formal
       .spacing_i      (spacing),
       .window_i       (u_dut.window_q),
       .checker_ticks_i(u_dut.u_checker.window_ticks_q),
+      .checker_step_i (u_dut.u_checker.step_ticks_q),
       .checker_valid_i(u_dut.u_checker.prev_valid_q),
       .checker_start_i(u_dut.u_checker.prev_start_q),
       .checker_end_i  (u_dut.u_checker.prev_end_q),
       .slotted_o      (slotted),
       .prev_valid_o   (),
-      .prev_start_o   ()
+      .prev_start_o   (),
+      .step_ticks_o   (shadow_step)
   );
 
   // unit state, so that the proof is inductive
@@ -212,6 +223,12 @@ module wci_stim_formal
       end
       if (clamp_last) assert (!scheduling);
       if (open_q) assert (slotted);
+
+      // the scheduler moves its epoch by the same step as the shadow
+      if (slotted) begin
+        assert ($signed({2'b0, u_dut.step_ticks_q}) == shadow_step);
+        assert ($signed({4'b0, u_dut.window_ticks_q}) == u_shadow.window_ticks_q);
+      end
     end
   end
 

@@ -7,6 +7,7 @@ module wci_stim_shadow
     input  logic                                                     check_i,
     input  logic                                                     slot_i,
     input  logic           [            HOP_W-1:0]                   hop_i,
+    input  logic           [            HOP_W-1:0]                   coarse_i,
     input  logic                                                     handover_i,
     input  wci_pulse_rec_t                                           pulse_i,
     input  wci_pulse_rec_t [STIM_OUTPUT_DEPTH-1:0]                   queued_i,
@@ -16,12 +17,14 @@ module wci_stim_shadow
     input  logic           [                  7:0]                   spacing_i,
     input  logic                                                     window_i,
     input  logic           [         OFFSET_W-1:0]                   checker_ticks_i,
+    input  logic           [      STIM_STEP_W-1:0]                   checker_step_i,
     input  logic                                                     checker_valid_i,
     input  logic signed    [      STIM_TIME_W-1:0]                   checker_start_i,
     input  logic signed    [      STIM_TIME_W-1:0]                   checker_end_i,
     output logic                                                     slotted_o,
     output logic                                                     prev_valid_o,
-    output logic signed    [                 15:0]                   prev_start_o
+    output logic signed    [                 15:0]                   prev_start_o,
+    output logic signed    [                 15:0]                   step_ticks_o
 );
 
   typedef logic signed [15:0] time_t;
@@ -41,16 +44,20 @@ module wci_stim_shadow
     return e < ELECTRODE_W'(ELECTRODE_COUNT) ? limit_i[e[ElectrodeIndexW-1:0]] : '0;
   endfunction
 
-  // previous pulse handed over, in ticks from the current epoch
+  // previous pulse handed over, in ticks from the current epoch, which moves by the new window and
+  // the samples of a coarse step
   logic  prev_valid_q;
   time_t prev_start_q;
   time_t prev_end_q;
   time_t window_ticks_q;
+  time_t step_ticks_q;
+  time_t step;
   time_t shifted_start;
   time_t shifted_end;
 
-  assign shifted_start = prev_start_q - time_t'(125 * int'(hop_i));
-  assign shifted_end   = prev_end_q - time_t'(125 * int'(hop_i));
+  assign step          = time_t'(125 * (int'(hop_i) + int'(coarse_i)));
+  assign shifted_start = prev_start_q - step;
+  assign shifted_end   = prev_end_q - step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -58,8 +65,10 @@ module wci_stim_shadow
       prev_start_q   <= '0;
       prev_end_q     <= '0;
       window_ticks_q <= '0;
+      step_ticks_q   <= '0;
     end else if (slot_i) begin
       window_ticks_q <= time_t'(125 * int'(hop_i));
+      step_ticks_q   <= step;
       prev_start_q   <= shifted_start;
       prev_end_q     <= shifted_end;
       // a pulse that ended this long ago cannot constrain a start at or after the epoch
@@ -73,6 +82,7 @@ module wci_stim_shadow
 
   assign prev_valid_o = prev_valid_q;
   assign prev_start_o = prev_start_q;
+  assign step_ticks_o = step_ticks_q;
 
   // the previous pulse of every queued record, from the shadow through the output register
   logic  [Depth-1:0] queued_pulse;
@@ -114,6 +124,7 @@ module wci_stim_shadow
   // checker state against the shadow, so that the proof is inductive
   localparam time_t WindowMin = time_t'(125 * HOP_MIN);
   localparam time_t WindowMax = time_t'(125 * HOP_MAX);
+  localparam time_t CoarseMax = time_t'(125 * STIM_COARSE_MAX);
   localparam time_t LengthMax = time_t'(2 * (2 ** PHASE_W - 1) + 2 ** GAP_W - 1);
   localparam time_t EndMax = WindowMax + LengthMax;
   localparam int unsigned CheckTimeW = STIM_TIME_W;
@@ -122,11 +133,13 @@ module wci_stim_shadow
   time_t checker_start;
   time_t checker_end;
   time_t checker_window;
+  time_t checker_step;
 
   assign checker_window = time_t'(checker_ticks_i);
-  assign checker_start = window_i ? time_t'(checker_start_i) - checker_window
+  assign checker_step = time_t'(checker_step_i);
+  assign checker_start = window_i ? time_t'(checker_start_i) - checker_step
                        : time_t'(checker_start_i);
-  assign checker_end = window_i ? time_t'(checker_end_i) - checker_window
+  assign checker_end = window_i ? time_t'(checker_end_i) - checker_step
                      : time_t'(checker_end_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -138,10 +151,12 @@ module wci_stim_shadow
 
   always_ff @(posedge clk_i) begin
     if (check_i) begin
-      // window length
+      // window length and epoch step
       if (slotted_q) begin
         assert (checker_window == window_ticks_q);
         assert (window_ticks_q >= WindowMin && window_ticks_q <= WindowMax);
+        assert (checker_step == step_ticks_q);
+        assert (step_ticks_q >= window_ticks_q && step_ticks_q <= window_ticks_q + CoarseMax);
       end
 
       // previous pulse, in the checker and in the shadow
