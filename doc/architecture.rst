@@ -154,12 +154,46 @@ nothing have ``present`` low, so an empty frame is a single record.
      - all
      - ``wci_tick_t``, ``wci_command_t``, committed configuration, ``wci_cfg_req_t``
      - strobes, held values, request/response
+   * - ctl
+     - bil, stim
+     - ``wci_timebase_t``
+     - cycle number every cycle, coarse step with the slot
+   * - ctl
+     - bil
+     - ``wci_bt_bit_t``
+     - one-cycle received bit
+   * - bil
+     - ctl
+     - ``wci_steer_t``, ``wci_bil_status_t``
+     - one-cycle requests and events, held values
 
 The top connects every unit port to its source by wire, so a unit sees a command of ``command_o`` in the
 cycle in which wci_ctl drives it.
 
 The strategy changes only at a frame start, so every consumer sees one strategy for a whole frame. The
 decision taken from the votes of frame f applies from frame f+1.
+
+Bilateral synchronization
+=========================
+
+Two processors of a bilateral user lock their slot grids through wci_bil. The follower's grid follows the
+leader's plus a programmed interaural offset, so that zero-crossing channels keep the interaural time
+difference and the pulses of the two sides can be interleaved. Each side sends a 42-bit message to the
+binaural radio once per message interval. The follower timestamps the leader's message on its own
+position counter, forms the phase error and steers its own timebase. The leader never steers.
+
+The corrections act on the timebase only, so no unit sees a new clock domain. A fine correction holds or
+skips cycle 2001 of one sample, where no strobe and no pin edge falls, so that sample has 4,001 or 3,999
+cycles and every tick count per sample is unchanged. A coarse step adds k whole samples to one slot
+interval while the follower is unlocked, and the slot that ends it carries k. Because the start delay is a
+build constant, the epoch step from one frame to the next is the new hop x 125 + 125 k ticks, which
+wci_stim and its checker apply to their timelines. Records stay inside their window, so a coarse step only
+leaves a gap of 125 k ticks before the next epoch. A digital phase-locked loop with proportional and
+integral terms and shift gains turns each phase error into a frequency word of at most one cycle per
+sample, and an accumulator turns the word into fine corrections.
+
+wci_bil is clocked only at samples, slots and commits, while it sends or receives, and for its decisions.
+With the role off it gets no clock edge, its port is idle, and the block behaves as a single processor.
 
 Configuration
 =============
