@@ -120,9 +120,16 @@ two previous outputs of the same filter.
 A hop is the set of processed samples between two consecutive boundaries
 (``tick_i.boundary``). The samples of a hop are numbered j = 0, 1, ... in
 arrival order. A positive-going crossing happens at sample j when
-y[n-1] < 0 and y[n] >= 0. The first crossing of an enabled filter in a hop is
-recorded with the offset 125 x j ticks, one sample being 125 ticks. Later
-crossings in the same hop are ignored.
+y[n-1] < 0 and y[n] >= 0. The first crossing of an enabled filter in a hop
+with j < ``tick_i.hop`` is recorded with the offset 125 x j ticks, one sample
+being 125 ticks. Later crossings in the same hop are ignored.
+
+Without a coarse step a hop has at most ``tick_i.hop`` samples, so no
+crossing is dropped. A coarse step of the timebase lengthens one hop by k
+samples (Timebase, section Corrections). The crossings in its last k samples
+are dropped, so every recorded offset stays below 125 x ``tick_i.hop`` ticks.
+The filters still run on those samples. The offset never wraps, so a dropped
+crossing cannot appear as an early one.
 
 At every boundary with ``tick_i.asleep`` low, the recorded crossings are
 copied to the frame that starts there and the record is cleared. A copy is

@@ -134,9 +134,32 @@ Windows and timers
 
 Each slot starts a new window. The scheduler keeps every time relative to the
 epoch of the current window, so a window is [0, P) with P = 125 x
-``tick_i.hop`` read at the slot. At each slot the epoch advances by exactly
-this P, which is the new frame's P, whether the slot carries a frame, a drop,
-a keepalive or nothing.
+``tick_i.hop`` read at the slot. At each slot the epoch advances by the step
+E, whether the slot carries a frame, a drop, a keepalive or nothing. Both
+values are taken in the slot cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Ticks
+     - Use
+   * - Window P
+     - 125 x ``tick_i.hop``
+     - Records of the frame, offset check, zero-crossing period, carried
+       flags, hold-off
+   * - Step E
+     - 125 x (``tick_i.hop`` + ``timebase_i.coarse``)
+     - Move of the epoch, of every due time and of the previous pulse
+
+``timebase_i.coarse`` is the k of a coarse step (1 to 62) in the slot cycle
+that ends the lengthened slot interval, and 0 at every other slot (Timebase,
+section Corrections). Without a coarse step E equals P. Note that E is not the
+slot interval. Because the start delay is fixed, the epoch lies P after its
+slot, so after a hop change from 32 to 4 the slot interval is 4,000 ticks but
+the epoch moves by 500. Every record lies in [0, P), so a coarse step leaves
+125 k ticks without pulses before the next epoch. E is at most 4,000 + 125 x
+62 = 11,750 ticks.
 
 The scheduler state is:
 
@@ -163,14 +186,14 @@ in that cycle. Let take be ``link_req_i.take`` for the slot (0 at a slot
 without ``slot_frame``) and active = take and the frame not empty (see Empty
 frames). Every channel c is then updated in this order:
 
-1. d[c] = d[c] - 16P.
+1. d[c] = d[c] - 16E.
 2. If d[c] < 0 and not (carried[c] and active), then d[c] = 16 x 64c. The
    stagger of channel c is 64c ticks.
 3. If active and channel c is selected with zc_valid = 1, then
    d[c] = 16 x zc_offset.
 4. carried[c] = 0.
 
-prev_start and prev_end are reduced by P. A previous pulse whose end lies more
+prev_start and prev_end are reduced by E. A previous pulse whose end lies more
 than 4,096 ticks before the epoch no longer constrains anything, and the unit
 is free to forget it. There is no previous pulse after reset.
 
@@ -202,11 +225,12 @@ Only selected channels take part.
    d[c] = d[c] + T_c.
 
 The catch-up of step 3 also runs in the step that ends the frame at step 6.
-When the frame ends, carried[c] is set for every selected channel with
-d[c] < 16P. Such a channel goes first in the next window when it is selected
-there again. Because every emitted start lies in [0, P) and starts are at
-least S apart, a frame has at most ceil(P / S) pulse records, and every offset
-is below 4,000.
+When the frame ends, carried[c] is set for every selected channel with d[c] <
+16P. Such a channel goes first in the next window when it is selected there
+again. A channel that is due in the gap of a coarse step, with 16P <= d[c] <
+16E, is not carried and restarts at its stagger. Because every emitted start
+lies in [0, P) and starts are at least S apart, a frame has at most ceil(P /
+S) pulse records, and every offset is below 4,000.
 
 After the catch-up no selected channel has missed its pulse at S0, so the
 picked channel is never skipped. Within a frame this gives the same records as
@@ -285,13 +309,16 @@ places a pulse, and at most 3,999 + 573 + 255 - 500 = 4,327 ticks in a step
 that ends the frame at once after a hop change from 32 to 4. A carried
 channel was caught up at the last step of its frame to d[c] > 16 x S0_end -
 T_prev, and channels are carried only when S0_end >= P_prev. After the window
-update it is therefore less than T_prev + 16 x max(P - P_prev, 255) behind
+update it is therefore less than T_prev + 16 x max(E - P_prev, 255) behind
 the first S0, where the 255 covers a larger min_gap or spacing committed in
-between. The largest backlog is at most 65,534 + 16 x 3,500 = 121,534
-sixteenths (7,596 ticks), after a frame at hop 4 with a period of 65,535 and
-a commit to hop 32. Because T >= 16 x SPACING_MIN_TICKS, it costs at most 120
-catch-up cycles in the large build and 60 in the small build. A channel that
-is not carried needs at most 68 and 34.
+between. Without a coarse step the largest backlog is at most 65,534 + 16 x
+3,500 = 121,534 sixteenths (7,596 ticks), after a frame at hop 4 with a period
+of 65,535 and a commit to hop 32. Because T >= 16 x SPACING_MIN_TICKS, it
+costs at most 120 catch-up cycles in the large build and 60 in the small
+build. A coarse step of 62 samples at the same slot raises the backlog to
+65,534 + 16 x 11,250 = 245,534 sixteenths (15,346 ticks), which costs at most
+243 and 122 cycles. A channel that is not carried needs at most 68 and 34,
+because a coarse step only moves S0 earlier.
 
 In a later step every channel is less than 16 x A + T_c behind, where A is
 the advance of S0 in ticks since the previous step, because the previous
@@ -305,23 +332,25 @@ build and 160 cycles with n = 32 in the small build.
 
 The first presence bit is loaded at the edge that ends the link_bit cycle of
 bit 31 of the frame, 991 cycles after the take, so the first record that
-wci_link keeps, or the terminator, must be taken by cycle 990. Until then
-wci_link takes every record on offer, so the first record comes by cycle 9 +
-16 + 120 = 145 and the terminator by cycle 145 + 319 = 464 in the large
-build.
+wci_link keeps, or the terminator, must be taken by cycle 990. A fine
+correction of the timebase falls at c = 2001, outside the 992 cycles from the
+slot at c = 2912, so this time does not change. Until then wci_link takes
+every record on offer, so the first record comes by cycle 9 + 16 + 120 = 145
+and the terminator by cycle 145 + 319 = 464 in the large build, and by cycles
+9 + 16 + 243 = 268 and 268 + 319 = 587 after a coarse step.
 
 wci_link takes nothing while its buffer holds a kept record, so the interval
-to the next kept record is counted from the cycle in which the presence bit
-of the held record is loaded. The next presence bit follows 1,280 cycles
-later, so the next kept record, or the terminator, must be taken within 1,279
-cycles. The interleaver has meanwhile filled the FIFO and waits at the
-placement of a step. From the load the two records of the FIFO pass the
-checker at one every 3 cycles, the waiting record is handed over at most 10
-cycles later, and every later step costs its 3 + k_j cycles, at most 319 in
-all. The
-bounds hold with the largest backlog, the ceiling of a ramp, and the longest
-frame with every pulse suppressed or skipped by wci_link except the kept
-one:
+to the next kept record is counted from the cycle in which the presence bit of
+the held record is loaded. The next presence bit follows 40 ticks later. At
+most one of these ticks is a corrected tick of 31 or 33 cycles, so the next
+presence bit follows at least 1,279 cycles later, and the next kept record, or
+the terminator, must be taken within 1,278 cycles. The interleaver has
+meanwhile filled the FIFO and waits at the placement of a step. From the load
+the two records of the FIFO pass the checker at one every 3 cycles, the
+waiting record is handed over at most 10 cycles later, and every later step
+costs its 3 + k_j cycles, at most 319 in all. The bounds hold with the largest
+backlog, the ceiling of a ramp, and the longest frame with every pulse
+suppressed or skipped by wci_link except the kept one:
 
 .. list-table::
    :header-rows: 1
@@ -334,16 +363,24 @@ one:
      - 145
      - 85
      - 990
+   * - Take to the first record, first frame after a coarse step
+     - 268
+     - 147
+     - 990
    * - Take to the terminator, and to every record up to the first that
        wci_link keeps
      - 464
      - 245
      - 990
+   * - The same, first frame after a coarse step
+     - 587
+     - 307
+     - 990
    * - Presence bit of a kept record to the next record that wci_link keeps,
        or to the terminator
      - 329
      - 170
-     - 1,279
+     - 1,278
 
 Empty frames
 ------------
@@ -363,9 +400,12 @@ Checker and lockout
 -------------------
 
 The checker keeps its own copy of the previous emitted pulse (start and end),
-reduced by P at every slot exactly like the scheduler's, and its own
-multiplier. It checks every record with present = 1 as it leaves the record
-FIFO, so it sees exactly the records that are handed to wci_link, against:
+reduced by E at every slot exactly like the scheduler's, and its own
+multiplier. It takes ``tick_i.hop`` and ``timebase_i.coarse`` itself in the
+slot cycle and derives P and E from them, so a wrong step in the scheduler
+cannot move its timeline. It checks every record with present = 1 as it
+leaves the record FIFO, so it sees exactly the records that are handed to
+wci_link, against:
 
 .. list-table::
    :header-rows: 1
@@ -373,7 +413,7 @@ FIFO, so it sees exactly the records that are handed to wci_link, against:
    * - Check
      - Violation when
    * - Window
-     - offset >= P
+     - offset >= P, also in a frame after a coarse step
    * - Non-overlap and gap
      - offset < prev_end + min_gap
    * - Budget
