@@ -114,7 +114,7 @@ The unit counts link ticks and slots, never cycles, and it makes no use of the
 slot interval, so the corrections of the timebase (Timebase, section
 Corrections) change none of its rules. The bit grid is one bit per link tick,
 so in a sample with a fine correction one bit lasts 31 or 33 cycles instead of
-32. A coarse step only adds samples between two slots, which leaves a frame
+32, and the later bits of the frame move by one cycle. A coarse step only adds samples between two slots, which leaves a frame
 more time before the next slot. The telemetry time-out is counted in link
 ticks as well, so a corrected tick counts as one tick.
 
