@@ -50,3 +50,20 @@ localparam int unsigned BIL_POSITION_W = 18;
 // frequency word and integral, one cycle per sample
 localparam int unsigned BIL_FREQ_FRAC = 16;
 localparam int unsigned BIL_COARSE_LIMIT = CYCLES_PER_SAMPLE / 2;
+
+// expected arrival of the sync word's last bit, in link ticks after the leader's slot
+localparam int unsigned BIL_ARRIVAL_TICKS = BIL_TX_DELAY_TICKS + BIL_SYNC_BITS - 1;
+localparam int unsigned BIL_WRAP_STEPS = 7;
+localparam int unsigned BIL_DIVIDE_STEPS = 5;
+
+// decision steps after the tick that closes a steering message
+typedef enum logic [2:0] {
+  BIL_STEP_IDLE         = 3'd0,
+  BIL_STEP_OFFSET       = 3'd1,
+  BIL_STEP_WRAP         = 3'd2,
+  BIL_STEP_FOLD         = 3'd3,
+  BIL_STEP_ERROR        = 3'd4,
+  BIL_STEP_DIVIDE       = 3'd5,
+  BIL_STEP_PROPORTIONAL = 3'd6,
+  BIL_STEP_INTEGRAL     = 3'd7
+} wci_bil_step_e;
