@@ -29,10 +29,15 @@ module wci_ctl
     input  logic        bt_strobe_i,
     input  logic        bt_data_i,
     output wci_bt_bit_t bt_bit_o,
+    input  logic        bin_strobe_i,
+    input  logic        bin_data_i,
+    output wci_bt_bit_t bin_bit_o,
 
     // timebase and commands
-    output wci_tick_t    tick_o,
-    output wci_command_t command_o,
+    output wci_tick_t     tick_o,
+    output wci_timebase_t timebase_o,
+    input  wci_steer_t    steer_i,
+    output wci_command_t  command_o,
 
     // clock gates and configuration bus
     output logic         [UNIT_COUNT-1:0] clk_enable_o,
@@ -53,6 +58,7 @@ module wci_ctl
     output wci_map_cfg_t  map_cfg_o,
     output wci_stim_cfg_t stim_cfg_o,
     output wci_link_cfg_t link_cfg_o,
+    output wci_bil_cfg_t  bil_cfg_o,
 
     // unit status
     input  wci_fft_status_t  fft_status_i,
@@ -60,6 +66,7 @@ module wci_ctl
     input  wci_strategy_t    strategy_i,
     input  wci_stim_status_t stim_status_i,
     input  wci_link_status_t link_status_i,
+    input  wci_bil_status_t  bil_status_i,
     output logic             irq_o,
     output wci_status_t      status_o
 );
@@ -77,7 +84,8 @@ module wci_ctl
       SEL_CFG_WORDS,
       MAP_CFG_WORDS,
       STIM_CFG_WORDS,
-      LINK_CFG_WORDS
+      LINK_CFG_WORDS,
+      BIL_CFG_WORDS
   };
 
   localparam int unsigned OffsetCtl = 0;
@@ -92,10 +100,12 @@ module wci_ctl
   localparam int unsigned OffsetMap = OffsetSel + SEL_CFG_WORDS;
   localparam int unsigned OffsetStim = OffsetMap + MAP_CFG_WORDS;
   localparam int unsigned OffsetLink = OffsetStim + STIM_CFG_WORDS;
-  localparam int unsigned WordCount = OffsetLink + LINK_CFG_WORDS;
+  localparam int unsigned OffsetBil = OffsetLink + LINK_CFG_WORDS;
+  localparam int unsigned WordCount = OffsetBil + BIL_CFG_WORDS;
   localparam int unsigned WordIndexW = $clog2(WordCount);
 
   localparam logic [WordCount-1:0][APB_DATA_W-1:0] ResetWords = {
+    BIL_CFG_RESET,
     LINK_CFG_RESET,
     STIM_CFG_RESET,
     MAP_CFG_RESET,
@@ -155,6 +165,7 @@ module wci_ctl
       .strategy_i      (strategy_i),
       .stim_status_i   (stim_status_i),
       .link_status_i   (link_status_i),
+      .bil_status_i    (bil_status_i),
       .command_o       (command_o),
       .irq_o           (irq_o)
   );
@@ -198,8 +209,10 @@ module wci_ctl
       .sleep_samples_i (ctl_cfg.sleep_samples),
       .commit_pending_i(commit_pending),
       .wake_i          (wake_i),
+      .steer_i         (steer_i),
       .copy_o          (copy),
       .tick_o          (tick_o),
+      .timebase_o      (timebase_o),
       .pdm_clk_o       (pdm_clk_o),
       .tdm_bclk_o      (tdm_bclk_o),
       .tdm_fsync_o     (tdm_fsync_o)
@@ -217,6 +230,7 @@ module wci_ctl
   assign map_cfg_o  = wci_map_cfg_t'(committed[OffsetMap+:MAP_CFG_WORDS]);
   assign stim_cfg_o = wci_stim_cfg_t'(committed[OffsetStim+:STIM_CFG_WORDS]);
   assign link_cfg_o = wci_link_cfg_t'(committed[OffsetLink+:LINK_CFG_WORDS]);
+  assign bil_cfg_o  = wci_bil_cfg_t'(committed[OffsetBil+:BIL_CFG_WORDS]);
 
   // clock enables
   logic [UNIT_COUNT-1:0] request_valid;
@@ -258,6 +272,35 @@ module wci_ctl
 
   assign bt_bit_o = bt_bit_q;
 
+  // binaural radio, synchronized like back telemetry
+  logic bin_strobe_sync;
+  logic bin_data_sync;
+  logic bin_strobe_q;
+  wci_bt_bit_t bin_bit_q;
+
+  wci_sync #(
+      .WIDTH      (2),
+      .RESET_VALUE(2'b01)
+  ) u_bin_sync (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .async_i({bin_data_i, bin_strobe_i}),
+      .sync_o ({bin_data_sync, bin_strobe_sync})
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bin_strobe_q <= 1'b1;
+      bin_bit_q    <= '0;
+    end else begin
+      bin_strobe_q    <= bin_strobe_sync;
+      bin_bit_q.valid <= bin_strobe_sync && !bin_strobe_q;
+      bin_bit_q.data  <= bin_data_sync;
+    end
+  end
+
+  assign bin_bit_o = bin_bit_q;
+
   // status pins
   always_comb begin
     status_o             = '0;
@@ -275,6 +318,7 @@ module wci_ctl
   `WCI_ASSERT(one_request_a, $onehot0(request_valid), clk_i, rst_ni)
   `WCI_ASSERT_NEVER(ack_without_request_a, |(response_ack & ~request_valid), clk_i, rst_ni)
   `WCI_ASSERT(bt_bit_single_a, bt_bit_q.valid |=> !bt_bit_q.valid, clk_i, rst_ni)
+  `WCI_ASSERT(bin_bit_single_a, bin_bit_q.valid |=> !bin_bit_q.valid, clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(enable_known_a, clk_enable_o, clk_i, rst_ni)
 
 endmodule

@@ -43,6 +43,7 @@ module wci_ctl_regs
     input wci_strategy_t    strategy_i,
     input wci_stim_status_t stim_status_i,
     input wci_link_status_t link_status_i,
+    input wci_bil_status_t  bil_status_i,
 
     output wci_command_t command_o,
     output logic         irq_o
@@ -58,6 +59,13 @@ module wci_ctl_regs
   localparam int unsigned CtrlSwap = 1;
   localparam int unsigned CtrlTelemetry = 2;
   localparam int unsigned CtrlElectrode = 8;
+
+  // peer record fields
+  localparam int unsigned PeerSlot = 0;
+  localparam int unsigned PeerHop = 8;
+  localparam int unsigned PeerRole = 16;
+  localparam int unsigned PeerStatus = 24;
+  localparam int unsigned PeerValid = 31;
 
   function automatic int unsigned block_offset(int unsigned block);
     int unsigned sum = 0;
@@ -85,6 +93,7 @@ module wci_ctl_regs
   logic [CountW-1:0] drop_count_q, drop_count_d;
   logic [APB_DATA_W-1:0] frame_count_q, frame_count_d;
   logic [CountW-1:0] telemetry_count_q, telemetry_count_d;
+  logic [CountW-1:0] discard_count_q, discard_count_d;
   wci_command_t command_q, command_d;
 
   // decode results
@@ -104,11 +113,13 @@ module wci_ctl_regs
   logic [APB_DATA_W-1:0] build_word;
   logic [APB_DATA_W-1:0] status_word;
   logic [APB_DATA_W-1:0] ctrl_word;
+  logic [APB_DATA_W-1:0] peer_word;
 
   // host write
   logic complete;
   logic live_write;
   logic [7:0] write_byte0;
+  logic [IRQ_COUNT-1:0] write_mask;
   logic [IRQ_COUNT-1:0] irq_events;
   logic [IRQ_COUNT-1:0] irq_clear;
   logic commit_request;
@@ -141,11 +152,19 @@ module wci_ctl_regs
     status_word[11] = tree_status_i.image_error;
     status_word[12] = fft_status_i.overflow;
     status_word[13] = link_status_i.telemetry_failure;
+    status_word[14] = bil_status_i.locked;
 
     ctrl_word = '0;
     ctrl_word[CtrlCommit] = commit_pending_q;
     ctrl_word[CtrlSwap] = tree_status_i.swap_pending;
     ctrl_word[CtrlElectrode+:ELECTRODE_W] = electrode_q;
+
+    peer_word = '0;
+    peer_word[PeerSlot+:8] = bil_status_i.peer.slot;
+    peer_word[PeerHop+:HOP_W] = bil_status_i.peer.hop;
+    peer_word[PeerRole] = bil_status_i.peer.role;
+    peer_word[PeerStatus+:4] = bil_status_i.peer.status;
+    peer_word[PeerValid] = bil_status_i.peer.valid;
   end
 
   assign word_addr = {paddr_i[APB_ADDR_W-1:2], 2'b00};
@@ -180,6 +199,10 @@ module wci_ctl_regs
         live_rdata = APB_DATA_W'(telemetry_count_q);
         live_rdata[CountW] = link_status_i.telemetry_failure;
       end
+      ADDR_BIL_PHASE: live_rdata = APB_DATA_W'($signed(bil_status_i.phase_error));
+      ADDR_BIL_FREQ: live_rdata = APB_DATA_W'($signed(bil_status_i.freq));
+      ADDR_BIL_DISCARD: live_rdata = APB_DATA_W'(discard_count_q);
+      ADDR_BIL_PEER: live_rdata = peer_word;
       default: live_hit = 1'b0;
     endcase
   end
@@ -327,8 +350,12 @@ module wci_ctl_regs
   assign live_write = complete && write_q && !pslverr_q && target_q == TARGET_LIVE;
   assign write_byte0 = pstrb_i[0] ? pwdata_i[7:0] : 8'h00;
 
+  for (genvar index = 0; index < IRQ_COUNT; index++) begin : g_write_mask
+    assign write_mask[index] = pstrb_i[index/8];
+  end
+
   assign shadow_write_o = complete && write_q && !pslverr_q && target_q == TARGET_SHADOW;
-  assign shadow_word_o = index_q[WORD_INDEX_W-1:0];
+  assign shadow_word_o  = index_q[WORD_INDEX_W-1:0];
   assign shadow_wdata_o = pwdata_i;
   assign shadow_wstrb_o = pstrb_i;
 
@@ -350,11 +377,9 @@ module wci_ctl_regs
           command_d.swap_request = write_byte0[CtrlSwap];
           command_d.telemetry_request = write_byte0[CtrlTelemetry];
         end
-        ADDR_IRQ_STATUS[LiveIndexW+1:2]: irq_clear = write_byte0[IRQ_COUNT-1:0];
+        ADDR_IRQ_STATUS[LiveIndexW+1:2]: irq_clear = pwdata_i[IRQ_COUNT-1:0] & write_mask;
         ADDR_IRQ_ENABLE[LiveIndexW+1:2]: begin
-          if (pstrb_i[0]) begin
-            irq_enable_d = pwdata_i[IRQ_COUNT-1:0];
-          end
+          irq_enable_d = (irq_enable_q & ~write_mask) | (pwdata_i[IRQ_COUNT-1:0] & write_mask);
         end
         ADDR_CLEAR[LiveIndexW+1:2]: begin
           command_d.clear_image_error = write_byte0[0];
@@ -384,12 +409,18 @@ module wci_ctl_regs
     irq_events[IRQ_FAULT] = link_status_i.fault_event;
     irq_events[IRQ_DROP] = link_status_i.drop_event;
     irq_events[IRQ_OVERFLOW] = fft_status_i.overflow_event;
+    irq_events[IRQ_BIL_CONFLICT] = bil_status_i.conflict_event;
+    irq_events[IRQ_BIL_MISMATCH] = bil_status_i.mismatch_event;
+    irq_events[IRQ_BIL_LOCK] = bil_status_i.lock_event;
+    irq_events[IRQ_BIL_UNLOCK] = bil_status_i.unlock_event;
   end
 
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_events;
   assign drop_count_d = drop_count_q + CountW'(link_status_i.drop_event && drop_count_q != '1);
   assign frame_count_d = frame_count_q + APB_DATA_W'(frame_start_i);
   assign telemetry_count_d = telemetry_count_q + CountW'(link_status_i.telemetry_event);
+  assign discard_count_d = discard_count_q + CountW'(bil_status_i.discard_event &&
+                                                     discard_count_q != '1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -401,6 +432,7 @@ module wci_ctl_regs
       drop_count_q      <= '0;
       frame_count_q     <= '0;
       telemetry_count_q <= '0;
+      discard_count_q   <= '0;
       command_q         <= '0;
     end else begin
       commit_pending_q  <= commit_pending_d;
@@ -411,6 +443,7 @@ module wci_ctl_regs
       drop_count_q      <= drop_count_d;
       frame_count_q     <= frame_count_d;
       telemetry_count_q <= telemetry_count_d;
+      discard_count_q   <= discard_count_d;
       command_q         <= command_d;
     end
   end
