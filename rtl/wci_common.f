@@ -45,4 +45,5 @@ rtl/stim/wci_stim_checker.sv
 rtl/stim/wci_stim.sv
 rtl/link/wci_link_telemetry.sv
 rtl/link/wci_link.sv
+rtl/bil/wci_bil.sv
 rtl/top/wci_top.sv

@@ -29,7 +29,7 @@ proc constrain_outputs {ports max min} {
 }
 
 set reset_ports [port_list {rst_ni}]
-set async_inputs [port_list {bt_strobe_i bt_data_i}]
+set async_inputs [port_list {bt_strobe_i bt_data_i bin_strobe_i bin_data_i}]
 
 if {[current_design] eq "wci_top"} {
   # apb host, same clock
@@ -38,12 +38,12 @@ if {[current_design] eq "wci_top"} {
   constrain_inputs $apb_inputs [expr {0.4 * $clk_period}] 0.2
   constrain_outputs $apb_outputs [expr {0.4 * $clk_period}] -0.2
 
-  # microphone, accessory, link and status pins change at most once per link bit or PDM edge,
+  # microphone, accessory, link, radio and status pins change at most once per link bit or PDM edge,
   # and inputs are sampled tens of cycles after they settle. Half a period is given to the pad side
   # so that the core paths stay single-cycle.
   set slow_inputs [port_list {pdm_data_i* tdm_data_i}]
-  set slow_outputs [port_list {pdm_clk_o tdm_bclk_o tdm_fsync_o link_data_o link_active_o irq_o \
-    status_asleep_o status_stimulating_o status_lockout_o status_strategy_o*}]
+  set slow_outputs [port_list {pdm_clk_o tdm_bclk_o tdm_fsync_o link_data_o link_active_o bin_tx_o \
+    bin_active_o irq_o status_asleep_o status_stimulating_o status_lockout_o status_strategy_o*}]
   constrain_inputs $slow_inputs [expr {0.5 * $clk_period}] 0.0
   constrain_outputs $slow_outputs [expr {0.5 * $clk_period}] 0.0
 } else {
@@ -52,7 +52,7 @@ if {[current_design] eq "wci_top"} {
   # leaves 40 % for a combinational path through the unit (busy_o from a tick strobe).
   set unit_inputs {}
   foreach port [all_inputs] {
-    if {[get_name $port] ni {clk_i rst_ni bt_strobe_i bt_data_i}} {
+    if {[get_name $port] ni {clk_i rst_ni bt_strobe_i bt_data_i bin_strobe_i bin_data_i}} {
       lappend unit_inputs $port
     }
   }
@@ -60,8 +60,8 @@ if {[current_design] eq "wci_top"} {
   constrain_outputs [all_outputs] [expr {0.3 * $clk_period}] -0.2
 }
 
-# the back-telemetry pins are asynchronous and enter one two-stage synchronizer together.
-# A max delay keeps both routes short, so their skew stays far below one bit time.
+# the back-telemetry and binaural radio pins are asynchronous, and each pair enters one two-stage
+# synchronizer together. A max delay keeps the routes short, so their skew stays far below one bit time.
 if {[llength $async_inputs] > 0} {
   constrain_inputs $async_inputs 0.0 0.0
   set_max_delay 5.0 -from $async_inputs

@@ -32,6 +32,12 @@ module wci_top
     input  logic bt_strobe_i,
     input  logic bt_data_i,
 
+    // binaural radio
+    output logic bin_tx_o,
+    output logic bin_active_o,
+    input  logic bin_strobe_i,
+    input  logic bin_data_i,
+
     // status
     output logic                  irq_o,
     output logic                  status_asleep_o,
@@ -49,11 +55,14 @@ module wci_top
 
   // control
   wci_tick_t tick;
+  wci_timebase_t timebase;
+  wci_steer_t steer;
   wci_command_t command;
   wci_cfg_req_t [UNIT_COUNT-1:0] cfg_req;
   wci_cfg_rsp_t [UNIT_COUNT-1:0] cfg_rsp;
   wci_status_t status;
   wci_bt_bit_t bt_bit;
+  wci_bt_bit_t bin_bit;
 
   // committed configuration
   wci_pdm_cfg_t pdm_cfg;
@@ -67,6 +76,7 @@ module wci_top
   wci_map_cfg_t map_cfg;
   wci_stim_cfg_t stim_cfg;
   wci_link_cfg_t link_cfg;
+  wci_bil_cfg_t bil_cfg;
 
   // sample path
   wci_mic_set_t mic_set;
@@ -104,6 +114,7 @@ module wci_top
   wci_tree_status_t tree_status;
   wci_stim_status_t stim_status;
   wci_link_status_t link_status;
+  wci_bil_status_t bil_status;
 
   wci_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -139,7 +150,12 @@ module wci_top
       .bt_strobe_i  (bt_strobe_i),
       .bt_data_i    (bt_data_i),
       .bt_bit_o     (bt_bit),
+      .bin_strobe_i (bin_strobe_i),
+      .bin_data_i   (bin_data_i),
+      .bin_bit_o    (bin_bit),
       .tick_o       (tick),
+      .timebase_o   (timebase),
+      .steer_i      (steer),
       .command_o    (command),
       .clk_enable_o (clk_enable),
       .unit_busy_i  (unit_busy),
@@ -157,11 +173,13 @@ module wci_top
       .map_cfg_o    (map_cfg),
       .stim_cfg_o   (stim_cfg),
       .link_cfg_o   (link_cfg),
+      .bil_cfg_o    (bil_cfg),
       .fft_status_i (fft_status),
       .tree_status_i(tree_status),
       .strategy_i   (strategy),
       .stim_status_i(stim_status),
       .link_status_i(link_status),
+      .bil_status_i (bil_status),
       .irq_o        (irq_o),
       .status_o     (status)
   );
@@ -177,10 +195,11 @@ module wci_top
   assign cfg_rsp[UNIT_FFT]    = '0;
   assign cfg_rsp[UNIT_FEAT]   = '0;
   assign cfg_rsp[UNIT_ARB]    = '0;
+  assign cfg_rsp[UNIT_BIL]    = '0;
 
   logic unused_cfg_req;
   assign unused_cfg_req = ^{cfg_req[UNIT_PDM], cfg_req[UNIT_FE], cfg_req[UNIT_FFT], cfg_req[UNIT_FEAT],
-                            cfg_req[UNIT_ARB]};
+                            cfg_req[UNIT_ARB], cfg_req[UNIT_BIL]};
 
   // a channel record goes to wci_feat and wci_sel together, so each sees it only while the other
   // is ready as well; both readies depend on state alone
@@ -321,6 +340,7 @@ module wci_top
       .clk_i            (unit_clk[UNIT_STIM]),
       .rst_ni           (rst_n),
       .tick_i           (tick),
+      .timebase_i       (timebase),
       .cfg_i            (stim_cfg),
       .strategy_i       (strategy),
       .command_i        (command),
@@ -355,6 +375,21 @@ module wci_top
       .link_active_o    (link_active_o),
       .status_o         (link_status),
       .busy_o           (unit_busy[UNIT_LINK])
+  );
+
+  wci_bil u_bil (
+      .clk_i        (unit_clk[UNIT_BIL]),
+      .rst_ni       (rst_n),
+      .tick_i       (tick),
+      .timebase_i   (timebase),
+      .cfg_i        (bil_cfg),
+      .stim_status_i(stim_status),
+      .bin_bit_i    (bin_bit),
+      .bin_tx_o     (bin_tx_o),
+      .bin_active_o (bin_active_o),
+      .steer_o      (steer),
+      .status_o     (bil_status),
+      .busy_o       (unit_busy[UNIT_BIL])
   );
 
   `WCI_ASSERT_KNOWN(status_known_a, {irq_o, link_active_o, status}, clk_i, rst_n)
