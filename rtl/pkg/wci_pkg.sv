@@ -164,7 +164,7 @@ package wci_pkg;
   // timebase position and coarse step, ctl to bil and stim
   typedef struct packed {
     logic [CYCLE_W-1:0] cycle;
-    logic [HOP_W-1:0] coarse;
+    logic [HOP_W-1:0]   coarse;
   } wci_timebase_t;
 
   // timebase corrections, bil to ctl, each request one cycle wide
