@@ -219,6 +219,22 @@ def apportion(total, weights, caps):
     return shares
 
 
+def changed_lines(commit):
+    """Line numbers of the current files that differ from the commit, per file."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", "rtl"], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    lines = {}
+    name = None
+    for text in diff.splitlines():
+        if text.startswith("+++ "):
+            name = text[6:] if text.startswith("+++ b/") else None
+        elif text.startswith("@@") and name:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", text.split("@@")[1])
+            start, count = int(added.group(1)), int(added.group(2) or 1)
+            lines.setdefault(name, set()).update(range(start, start + count))
+    return lines
+
+
 def read_table():
     if not TABLE.exists():
         return []
@@ -231,8 +247,11 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--rows", type=int, required=True)
     parser.add_argument("--seed", type=int, default=2026)
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only from lines added or changed since this commit")
     parser.add_argument("--dry-run", action="store_true")
     args = parser.parse_args()
+    changed = changed_lines(args.changed_since) if args.changed_since else None
 
     table = read_table()
     taken = {(row["file"], int(row["line"])) for row in table}
@@ -243,6 +262,8 @@ def main():
     for unit in args.units:
         for name, number, kind, raw, options in logic_lines(unit):
             if (name, number) in taken:
+                continue
+            if changed is not None and number not in changed.get(name, set()):
                 continue
             pools.setdefault((unit, kind), []).append((name, number, raw, options))
 
