@@ -33,5 +33,6 @@ rtl/pkg/wci_sel_types.svh rtl/pkg/wci_sel_types.svh
 rtl/pkg/wci_map_types.svh rtl/pkg/wci_map_types.svh
 rtl/pkg/wci_stim_types.svh rtl/pkg/wci_stim_types.svh
 rtl/pkg/wci_link_types.svh rtl/pkg/wci_link_types.svh
+rtl/pkg/wci_bil_types.svh rtl/pkg/wci_bil_types.svh
 rtl/arb/wci_arb.sv rtl/arb/wci_arb.sv
 dv/formal/wci_arb_formal.sv dv/formal/wci_arb_formal.sv
