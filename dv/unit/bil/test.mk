@@ -1,0 +1,8 @@
+TESTS += test-bil
+
+BIL_CASES := rx_errors wrap coarse_ends lock saturation holdover conflict sending role_change edges
+BIL_RTL := rtl/lib/wci_clock_gate.sv rtl/bil/wci_bil.sv dv/unit/bil/wci_bil_logger.sv
+
+.PHONY: test-bil
+test-bil:
+	$(call unit_scenarios,bil,$(BIL_RTL),$(BIL_CASES))
