@@ -183,7 +183,8 @@ opportunity a message is sent, except in these cases:
 * The follower is unlocked, and the previous opportunity sent a message. So an unlocked follower sends
   at every second opportunity only, and it hears the leader in the opportunities between whatever the
   phase of the two grids.
-* The previous message is still being sent. The opportunity is then skipped.
+* The previous message is still waiting for its start tick or being sent, up to and including the
+  cycle of the tick that starts its last bit. The opportunity is then skipped.
 
 The message starts T link ticks after the slot, counting the slot's own tick as tick 0. With
 P = 125 x hop ticks at the slot and Ph = floor(P / 2):
@@ -199,10 +200,12 @@ Receiving
 
 Received bits are grouped into bursts. A burst starts with a bit while no burst is open. A burst is
 closed at the third link tick after its last bit, counting link ticks that come in cycles after that bit.
+A bit in the cycle of that third tick still belongs to the burst, which then stays open.
 The radio must therefore deliver the bits of one message at most two ticks apart, and leave at least three
 ticks between messages.
 
-The timestamp of a burst is the position of its 8th bit. At the tick that closes a burst the burst is
+The timestamp of a burst is the position of its 8th bit. A burst whose 8th bit comes before the first
+slot after reset or after the role was set has no timestamp. At the tick that closes a burst the burst is
 judged. It is valid when it has exactly 42 bits, its first 8 bits are the sync word and its CRC matches.
 A burst that is not valid is discarded and gives one ``discard_event``, which BIL_DISCARD counts.
 
@@ -213,7 +216,8 @@ For a valid message wci_bil
 * gives ``mismatch_event`` when the message's hop differs from ``tick.hop``.
 
 A valid message is a steering message when the unit is a follower, the message's role is leader, its hop
-equals ``tick.hop``, and no coarse step was pending at its timestamp (see Coarse step). Every other
+equals ``tick.hop``, it has a timestamp, and no coarse step was pending at its timestamp (see Coarse
+step). Every other
 message counts as missing for the loss of lock. The leader uses messages only for the peer record and the
 events above.
 
@@ -250,11 +254,13 @@ For each steering message, at the tick that closes its burst:
    A locked unit with |e| > unlock_window becomes unlocked, clears the run count and gives
    ``unlock_event``.
 
-The unit counts its own slots since the last steering message, saturating at 255. At the slot at which
-the count reaches interval + 1 (one opportunity without a steering message), W becomes I, so no phase
-correction is made without a message and the frequency is held (holdover). At the slot at which the
-count reaches loss_count, a locked unit becomes unlocked, clears the run count and gives
-``unlock_event``.
+The unit counts its own slots since the last steering message, saturating at 255. A steering message
+clears the count, and a message judged in a slot cycle clears it instead of that slot's increment, so
+that slot has no check below. At every slot at which the count is at least interval + 1 (one
+opportunity without a steering message), W becomes I, so no phase correction is made without a message
+and the frequency is held (holdover). At every slot at which the count is at least loss_count, a locked
+unit becomes unlocked, clears the run count and gives ``unlock_event``. Both compare with the count
+after the slot's increment, so a commit that lowers interval or loss_count acts at the next slot.
 
 In every ``tick.sample`` cycle of a follower, S becomes S + W. If the result is at least 65,536,
 65,536 is subtracted and a lengthening fine correction is requested. If it is at most -65,536, 65,536
@@ -269,7 +275,8 @@ With e' = e when e >= 0 and e' = e + Pc otherwise, the step is k = floor((e' + 2
 so that 0 < k < hop and the error left after the step is at most half a sample. The request goes to
 the timebase, which lengthens one slot interval by k samples. The step is pending from the request to the
 slot that ends the lengthened interval, which carries k (``timebase.coarse``). A message with its
-timestamp in that time was measured on the old grid and is not used. It is not counted as discarded.
+timestamp in that time was measured on the old grid and is not used. A timestamp in the cycle of the
+slot that carries k is on the new grid (position 0) and counts as not pending. It is not counted as discarded.
 
 Status
 ------
