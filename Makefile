@@ -81,6 +81,7 @@ endef
 TESTS :=
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tb/test.mk
+-include dv/tb/bil.mk
 
 .PHONY: all lint elab test $(TESTS)
 all: lint elab test

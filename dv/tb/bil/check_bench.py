@@ -1,0 +1,184 @@
+#!/usr/bin/env python3
+import json
+import os
+import re
+import sys
+
+
+class Failed(Exception):
+    pass
+
+
+def read_log(path):
+    if not os.path.isfile(path):
+        raise Failed("%s is missing" % path)
+    events = []
+    with open(path) as handle:
+        for number, text in enumerate(handle, start=1):
+            parts = text.split()
+            if len(parts) < 3 or not parts[0].isdigit() or not parts[1].isdigit():
+                raise Failed("%s:%d cannot be parsed: %s" % (path, number, text.strip()))
+            events.append((int(parts[0]), int(parts[1]), parts[2], parts[3:]))
+    if not events:
+        raise Failed("%s is empty" % path)
+    return events
+
+
+def simulation(folder, status):
+    path = os.path.join(folder, "sim.log")
+    if not os.path.isfile(path):
+        raise Failed("sim.log is missing")
+    text = open(path, errors="replace").read()
+    assertions = len([line for line in text.splitlines()
+                      if "Assertion failed in" in line and "wci_tb_bil.finish_test" not in line])
+    errors = len(re.findall(r"^ERROR ", text, re.M))
+    print("simulation: exit status %s, %d assertions failed, %d testbench errors" % (status, assertions,
+                                                                                   errors))
+    if "PASS simulation" not in text:
+        raise Failed("the simulation did not pass")
+    if status != "0" or assertions or errors or re.search(r"^%Error", text, re.M):
+        raise Failed("the simulation reported errors")
+
+
+def follower_of(test):
+    return "b" if test["leader"] == "a" else "a"
+
+
+def states(events):
+    """Locked flag after every status line, by cycle."""
+    locked = []
+    for cycle, _, kind, fields in events:
+        if kind == "status":
+            locked.append((cycle, fields[0] == "1"))
+    return locked
+
+
+def locked_at(locked, cycle):
+    value = False
+    for at, flag in locked:
+        if at > cycle:
+            break
+        value = flag
+    return value
+
+
+def by_time(events, kind):
+    return [(time_ps, cycle, fields) for cycle, time_ps, k, fields in events if k == kind]
+
+
+# cases that test.json does not state, each must be reached
+
+def case_holdover(test, logs):
+    follower = follower_of(test)
+    events = logs[follower]
+    locked = states(events)
+    for item in test["disturbances"]:
+        if item["kind"] != "loss":
+            continue
+        slots = [(t, c) for t, c, _ in by_time(events, "slot") if item["from_ps"] <= t < item["to_ps"]]
+        bits = [t for t, _, _ in by_time(events, "bit") if item["from_ps"] <= t < item["to_ps"]]
+        interval = 1
+        for cycle, _, kind, fields in events:
+            if kind == "cfg":
+                interval = max(1, int(fields[1]))
+        if len(slots) < interval + 2:
+            raise Failed("the loss window holds %d follower slots, fewer than interval + 2" % len(slots))
+        quiet = [c for t, c in slots if not any(b < t for b in bits)]
+        if len(quiet) < interval + 1 or not locked_at(locked, quiet[0]):
+            raise Failed("the follower did not enter holdover while locked")
+        print("case: %d follower slots without a message in the loss window, locked at its start"
+              % len(quiet))
+
+
+def case_hop_change(test, logs, sides):
+    for side in sides:
+        changes = [item for item in test["disturbances"] if item["kind"] == "hop" and item["side"] == side]
+        for item in changes:
+            seen = [t for t, _, fields in by_time(logs[side], "cfg")
+                    if t >= item["at_ps"] and int(fields[10]) == item["hop"]]
+            if not seen:
+                raise Failed("side %s never took hop %d" % (side, item["hop"]))
+            print("case: side %s at hop %d from %.3f ms" % (side, item["hop"], seen[0] / 1e9))
+
+
+def case_coarse_with_hop(test, logs):
+    follower = follower_of(test)
+    new_hop = [item["hop"] for item in test["disturbances"] if item["kind"] == "hop"][0]
+    slots = by_time(logs[follower], "slot")
+    for index in range(1, len(slots)):
+        _, _, fields = slots[index]
+        _, _, before = slots[index - 1]
+        if int(fields[0]) > 0 and int(fields[1]) == new_hop and int(before[1]) != new_hop:
+            print("case: the slot at %.3f ms ends a coarse step of %s samples and starts hop %d"
+                  % (slots[index][0] / 1e9, fields[0], new_hop))
+            return
+    raise Failed("no coarse step ended in the slot that started hop %d" % new_hop)
+
+
+def case_roles(test, logs):
+    for side in ("a", "b"):
+        roles = {int(fields[0]) for _, _, fields in by_time(logs[side], "cfg")}
+        if roles != {1, 2}:
+            raise Failed("side %s did not run as leader and as follower" % side)
+    print("case: both sides leaders, then both followers")
+
+
+def case_reset(test, logs):
+    for item in test["disturbances"]:
+        if item["kind"] != "reset":
+            continue
+        resets = [t for t, _, fields in by_time(logs[item["side"]], "reset")
+                  if fields[0] == "1" and t >= item["at_ps"]]
+        if not resets:
+            raise Failed("side %s was not reset" % item["side"])
+        print("case: side %s reset at %.3f ms" % (item["side"], resets[0] / 1e9))
+
+
+def case_sleep(test, logs):
+    for item in test["disturbances"]:
+        if item["kind"] != "sleep":
+            continue
+        events = logs[item["side"]]
+        locked = states(logs[follower_of(test)])
+        asleep = [(t, c) for t, c, fields in by_time(events, "stim") if fields[2] == "1" and t > item["from_ps"]]
+        if not asleep:
+            raise Failed("side %s did not fall asleep" % item["side"])
+        follower_cycle = [c for t, c, _ in by_time(logs[follower_of(test)], "slot") if t >= asleep[0][0]]
+        if not follower_cycle or not locked_at(locked, follower_cycle[0]):
+            raise Failed("side %s fell asleep while the follower was unlocked" % item["side"])
+        print("case: side %s asleep from %.3f ms while locked" % (item["side"], asleep[0][0] / 1e9))
+
+
+CASES = {
+    "bil-holdover": case_holdover,
+    "bil-hop-one-side": lambda test, logs: case_hop_change(test, logs, [follower_of(test)]),
+    "bil-hop-both": lambda test, logs: case_hop_change(test, logs, ["a", "b"]),
+    "bil-hop-both-coarse": case_coarse_with_hop,
+    "bil-role-conflict": case_roles,
+    "bil-reset-leader": case_reset,
+    "bil-reset-follower": case_reset,
+    "bil-sleep-one-side": case_sleep,
+}
+
+
+def main():
+    if len(sys.argv) != 3:
+        sys.exit("usage: check_bench.py <folder> <simulation exit status>")
+    folder, status = sys.argv[1:3]
+    try:
+        path = os.path.join(folder, "test.json")
+        if not os.path.isfile(path):
+            raise Failed("test.json is missing")
+        test = json.load(open(path))
+        simulation(folder, status)
+        logs = {side: read_log(os.path.join(folder, "%s.bil.log" % side)) for side in ("a", "b")}
+        if test["name"] in CASES:
+            CASES[test["name"]](test, logs)
+    except Failed as failure:
+        print("FAIL bench %s: %s" % (os.path.basename(folder.rstrip("/")), failure))
+        sys.exit(1)
+    print("PASS bench %s" % test["name"])
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,373 @@
+module wci_tb_bil_side #(
+    parameter string SIDE = "a"
+) (
+    output logic clk_o,
+    output logic link_bit_o,
+    output logic bin_tx_o,
+    output logic bin_active_o,
+    input  logic bin_strobe_i,
+    input  logic bin_data_i
+);
+
+  import wci_cfg_pkg::*;
+  import wci_pkg::*;
+  import wci_tb_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  real half_period_ns = 0.0;
+  bit done = 1'b0;
+  longint unsigned own_cycle = 0;
+  int unsigned tick_count[string];
+
+  logic pdm_clk;
+  logic [MIC_COUNT-1:0] pdm_data;
+  logic tdm_bclk;
+  logic tdm_fsync;
+  logic tdm_data;
+  logic [15:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic link_data;
+  logic link_active;
+  logic bt_strobe;
+  logic bt_data;
+  logic irq;
+  logic status_asleep;
+  logic status_stimulating;
+  logic status_lockout;
+  logic [STRATEGY_W-1:0] status_strategy;
+
+  // the clock starts once the program has given its period
+  initial begin
+    wait (half_period_ns > 0.0);
+    forever #(half_period_ns) clk = ~clk;
+  end
+
+  always @(posedge clk) own_cycle++;
+
+  assign clk_o = clk;
+  assign link_bit_o = u_dut.tick.link_bit;
+
+  wci_top u_dut (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .pdm_clk_o           (pdm_clk),
+      .pdm_data_i          (pdm_data),
+      .tdm_bclk_o          (tdm_bclk),
+      .tdm_fsync_o         (tdm_fsync),
+      .tdm_data_i          (tdm_data),
+      .paddr_i             (paddr),
+      .psel_i              (psel),
+      .penable_i           (penable),
+      .pwrite_i            (pwrite),
+      .pwdata_i            (pwdata),
+      .pstrb_i             (pstrb),
+      .pprot_i             (pprot),
+      .prdata_o            (prdata),
+      .pready_o            (pready),
+      .pslverr_o           (pslverr),
+      .link_data_o         (link_data),
+      .link_active_o       (link_active),
+      .bt_strobe_i         (bt_strobe),
+      .bt_data_i           (bt_data),
+      .bin_tx_o            (bin_tx_o),
+      .bin_active_o        (bin_active_o),
+      .bin_strobe_i        (bin_strobe_i),
+      .bin_data_i          (bin_data_i),
+      .irq_o               (irq),
+      .status_asleep_o     (status_asleep),
+      .status_stimulating_o(status_stimulating),
+      .status_lockout_o    (status_lockout),
+      .status_strategy_o   (status_strategy)
+  );
+
+  wci_tb_pdm #(
+      .MICS(MIC_COUNT)
+  ) u_pdm (
+      .clk_i     (clk),
+      .pdm_clk_i (pdm_clk),
+      .pdm_data_o(pdm_data)
+  );
+
+  wci_tb_tdm u_tdm (
+      .clk_i  (clk),
+      .bclk_i (tdm_bclk),
+      .fsync_i(tdm_fsync),
+      .data_o (tdm_data)
+  );
+
+  wci_tb_apb u_apb (
+      .clk_i    (clk),
+      .paddr_o  (paddr),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  wci_tb_bil_implant #(
+      .SIDE       (SIDE),
+      .ELECTRODES (ELECTRODE_COUNT),
+      .SPACING_MIN(SPACING_MIN_TICKS)
+  ) u_implant (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .sync_rst_ni  (u_dut.rst_n),
+      .link_bit_i   (u_dut.tick.link_bit),
+      .link_data_i  (link_data),
+      .link_active_i(link_active),
+      .fault_i      (32'(u_dut.electrode_fault)),
+      .bt_strobe_o  (bt_strobe),
+      .bt_data_o    (bt_data)
+  );
+
+  // the bil event log of this side, from the ports of its wci_bil on the ungated clock
+  wci_bil_logger #(
+      .LogArg({"bil_log_", SIDE})
+  ) u_log (
+      .clk_i        (clk),
+      .rst_ni       (u_dut.u_bil.rst_ni),
+      .tick_i       (u_dut.u_bil.tick_i),
+      .timebase_i   (u_dut.u_bil.timebase_i),
+      .cfg_i        (u_dut.u_bil.cfg_i),
+      .stim_status_i(u_dut.u_bil.stim_status_i),
+      .bin_bit_i    (u_dut.u_bil.bin_bit_i),
+      .bin_tx_i     (u_dut.u_bil.bin_tx_o),
+      .bin_active_i (u_dut.u_bil.bin_active_o),
+      .steer_i      (u_dut.u_bil.steer_o),
+      .status_i     (u_dut.u_bil.status_o)
+  );
+
+  function automatic void side_fail(string message);
+    fail($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
+  endfunction
+
+  function automatic void side_note(string message);
+    note($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
+  endfunction
+
+  // strobes counted for wait_tick
+  always @(negedge clk) begin
+    wci_tick_t tick;
+    tick = u_dut.tick;
+    if (u_dut.rst_n === 1'b1) begin
+      if (tick.sample) count_tick("sample");
+      if (tick.boundary) count_tick("boundary");
+      if (tick.commit) count_tick("commit");
+      if (tick.slot) count_tick("slot");
+      if (tick.wake) count_tick("wake");
+    end
+  end
+
+  function automatic void count_tick(string name);
+    if (!tick_count.exists(name)) tick_count[name] = 0;
+    tick_count[name]++;
+  endfunction
+
+  task automatic wait_tick(string name, int unsigned count);
+    int unsigned target;
+    if (!tick_count.exists(name)) tick_count[name] = 0;
+    target = tick_count[name] + count;
+    while (tick_count[name] < target) @(negedge clk);
+  endtask
+
+  task automatic wait_until(real at_ps);
+    real now_ps = $realtime * 1000.0;
+    if (at_ps > now_ps) #((at_ps - now_ps) / 1000.0);
+    @(negedge clk);
+  endtask
+
+  // reset with an optional write in the first cycle after it ends
+  task automatic apply_reset(int unsigned low_cycles, int unsigned mode, logic [15:0] addr,
+                             logic [31:0] data);
+    @(negedge clk);
+    #3;
+    rst_n = 1'b0;
+    u_implant.expect_restart = 1'b1;
+    side_note("reset");
+    repeat (low_cycles) @(negedge clk);
+    rst_n = 1'b1;
+    if (mode == 1) begin
+      u_apb.write(addr, data, 4'hF, 1'b0);
+    end else if (mode == 2) begin
+      do @(negedge clk); while (!u_dut.rst_n);
+      u_apb.write(addr, data, 4'hF, 1'b0);
+    end
+  endtask
+
+  task automatic run_program(string file_name);
+    int fd;
+    string line;
+    string command;
+    string text;
+    int count;
+    logic [31:0] a;
+    logic [31:0] b;
+    logic [31:0] c;
+    logic [31:0] d;
+    real value;
+    int unsigned line_number = 0;
+    fd = $fopen(file_name, "r");
+    if (fd == 0) begin
+      side_fail($sformatf("cannot open test program %s", file_name));
+      return;
+    end
+    while ($fgets(line, fd) > 0) begin
+      line_number++;
+      command = "";
+      count   = $sscanf(line, "%s", command);
+      if (count < 1 || command.len() == 0 || command.substr(0, 0) == "#") continue;
+      case (command)
+        "clock": begin
+          count = $sscanf(line, "%s %f", command, value);
+          if (count != 2 || value <= 0.0) side_fail($sformatf("%s:%0d: bad clock", file_name, line_number));
+          else half_period_ns = value / 2000.0;
+        end
+        "release": begin
+          // the pin reset falls at 1 ns and rises at the given time
+          count = $sscanf(line, "%s %f", command, value);
+          if (half_period_ns == 0.0) side_fail("release before clock");
+          #1 rst_n = 1'b0;
+          release u_dut.rst_n;
+          wait_until(value);
+          #2 rst_n = 1'b1;
+          side_note("reset released");
+        end
+        "write": begin
+          a = 0;
+          b = 0;
+          c = 32'hF;
+          d = 0;
+          count = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
+          if (count < 3) side_fail($sformatf("%s:%0d: bad write", file_name, line_number));
+          else u_apb.write(a[15:0], b, c[3:0], d[0]);
+        end
+        "read": begin
+          logic [31:0] data;
+          a = 0;
+          b = 0;
+          c = 0;
+          d = 0;
+          count = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
+          if (count < 4) side_fail($sformatf("%s:%0d: bad read", file_name, line_number));
+          else begin
+            u_apb.read(a[15:0], data, d[0]);
+            if ((data & c) !== (b & c)) begin
+              side_fail($sformatf(
+                        "read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h",
+                        a[15:0],
+                        data,
+                        b,
+                        c
+                        ));
+            end
+          end
+        end
+        "wait": begin
+          count = $sscanf(line, "%s %d", command, a);
+          repeat (a) @(negedge clk);
+        end
+        "wait_until": begin
+          count = $sscanf(line, "%s %f", command, value);
+          wait_until(value);
+        end
+        "wait_tick": begin
+          count = $sscanf(line, "%s %s %d", command, text, a);
+          wait_tick(text, a);
+        end
+        "audio": begin
+          count = $sscanf(line, "%s %s", command, text);
+          u_pdm.load(text, 4);
+          u_tdm.load(text);
+        end
+        "reset": begin
+          a = 0;
+          b = 0;
+          c = 0;
+          d = 0;
+          count = $sscanf(line, "%s %d %d %h %h", command, a, b, c, d);
+          apply_reset(a, b, c[15:0], d);
+        end
+        "limit": begin
+          count = $sscanf(line, "%s %d %d", command, a, b);
+          u_implant.charge_limit[a] = int'(b);
+        end
+        "rules": begin
+          count = $sscanf(line, "%s %d %d", command, a, b);
+          u_implant.min_gap = a;
+          u_implant.spacing = b;
+        end
+        "widths": begin
+          // a line shorter than the format gives -1, so fewer widths are tried next
+          count = $sscanf(line, "%s %d %d %d", command, a, b, c);
+          if (count < 0) count = $sscanf(line, "%s %d %d", command, a, b);
+          if (count < 0) count = $sscanf(line, "%s %d", command, a);
+          u_implant.width_allowed.delete();
+          u_implant.width_allowed.push_back(a);
+          if (count > 2) u_implant.width_allowed.push_back(b);
+          if (count > 3) u_implant.width_allowed.push_back(c);
+        end
+        "mark": begin
+          count = $sscanf(line, "%s %s", command, text);
+          side_note({"mark ", text});
+        end
+        "finish": begin
+          break;
+        end
+        default:
+        side_fail($sformatf("%s:%0d: unknown command %s", file_name, line_number, command));
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  function automatic void open_logs(string log_dir);
+    u_implant.log_fd = $fopen({log_dir, "/", SIDE, ".link.log"}, "w");
+    if (u_implant.log_fd == 0) side_fail("cannot open the link log");
+  endfunction
+
+  function automatic void close_logs();
+    if (u_implant.log_fd != 0) $fclose(u_implant.log_fd);
+    u_implant.log_fd = 0;
+  endfunction
+
+  function automatic void summary();
+    $display("side %s: %0d cycles", SIDE, own_cycle);
+    $display("side %s implant: %0d frames (%0d keepalive), %0d records, %0d bad, ticks of 31 and 33 cycles %0d %0d",
+             SIDE, u_implant.frames, u_implant.keepalives, u_implant.records, u_implant.bad_frames,
+             u_implant.tick_short, u_implant.tick_long);
+    $display("side %s apb: %0d transfers, at most %0d wait states", SIDE, u_apb.transfers,
+             u_apb.wait_states_max);
+  endfunction
+
+  // Random initial state can leave the synchronized reset low with no edge, so the flops would not be
+  // reset before the first clock edge. It is held high until the pin reset gives it a falling edge.
+  initial begin
+    string program_file;
+    string log_dir;
+    force u_dut.rst_n = 1'b1;
+    if (!$value$plusargs({"program_", SIDE, "=%s"}, program_file)) begin
+      side_fail("no program given");
+    end else begin
+      if (!$value$plusargs("logdir=%s", log_dir)) log_dir = ".";
+      open_logs(log_dir);
+      side_note($sformatf("build %s, program %s", BUILD_SMALL ? "small" : "large", program_file));
+      run_program(program_file);
+    end
+    done = 1'b1;
+  end
+
+endmodule
