@@ -83,7 +83,8 @@ def case_holdover(test, logs):
                 interval = max(1, int(fields[1]))
         if len(slots) < interval + 2:
             raise Failed("the loss window holds %d follower slots, fewer than interval + 2" % len(slots))
-        quiet = [c for t, c in slots if not any(b < t for b in bits)]
+        last_bit = max(bits, default=item["from_ps"])
+        quiet = [c for t, c in slots if t > last_bit]
         if len(quiet) < interval + 1 or not locked_at(locked, quiet[0]):
             raise Failed("the follower did not enter holdover while locked")
         print("case: %d follower slots without a message in the loss window, locked at its start"

@@ -153,7 +153,7 @@ module wci_tb_bil_radio (
       if (sent_bits[sender] == 1) deaf[sender] = 1'b1;
       else cut[sender] = 1'b1;
     end
-    if (cut[sender]) return;
+    if (deaf[sender] || cut[sender]) return;
     sent = value;
     if (flip_at(receiver, strobe_ps)) begin
       sent = !value;

@@ -152,7 +152,8 @@ class BilTest:
         self.sleep_samples = sleep_samples
         periods = {self.leader: clock_period(0.0), self.follower: clock_period(ppm)}
         self.sides = {name: Side(name, periods[name]) for name in ("a", "b")}
-        self.latency = int(round(4 + RADIO_LATENCY_PS / periods[self.follower]))
+        # edge after the tick, radio, first follower edge (half a cycle on average) and two more
+        self.latency = int(round(3.5 + RADIO_LATENCY_PS / periods[self.follower]))
         self.disturbances = []
         self.expect = {}
         self.silences = {"a": [], "b": []}
