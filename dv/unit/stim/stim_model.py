@@ -6,6 +6,8 @@ HOLDOFF_TICKS = 8700
 WIDTH_MIN = 2
 GAP_MIN = 1
 FORGET_TICKS = 4096
+# signed due times of 19 bits (STIM_DUE_W)
+DUE_MIN = -(1 << 18)
 
 TERMINATOR = dict(present=0, last=1, electrode=0, width=0, gap=0, code=0, offset=0)
 SUPPRESSED = dict(present=0, last=0, electrode=0, width=0, gap=0, code=0, offset=0)
@@ -44,13 +46,27 @@ class StimConfig:
         return c
 
 
+# epoch steps at a slot: the specified one, the slot-to-slot interval, and one that ignores the
+# coarse step
+SHIFT_SPEC, SHIFT_PLAIN, SHIFT_NO_COARSE = "spec", "plain", "no_coarse"
+
+# cycles from the take to the first handoff, and the ceiling computation of a ramp step
+HANDOFF_BASE = 9
+HANDOFF_EMPTY = 6
+HANDOFF_STEP = 3
+CEILING_CYCLES = 16
+
+
 class StimModel:
     """catch_up=False keeps the superseded rule, which skipped one missed pulse of the picked channel
-    at a time. It is used only to show that a case separates the two rules."""
+    at a time, and shift picks one of the epoch steps above. Both are used only to show that a case
+    separates the rules."""
 
-    def __init__(self, build, catch_up=True):
+    def __init__(self, build, catch_up=True, shift=SHIFT_SPEC):
         self.b = build
         self.catch_up = catch_up
+        self.shift = shift
+        self.last_hop = 8
         n = build.channels
         self.due = [0] * n
         self.carried = [False] * n
@@ -62,6 +78,8 @@ class StimModel:
         self.ceiling = 255
         self.holdoff_done = False
         self.violations = 0
+        self.handoffs = []
+        self.checker_view = None
         self.events = Counter()
         self.limit_active = [0] * build.electrodes
         self.limit_pending = [0] * build.electrodes
@@ -100,14 +118,26 @@ class StimModel:
         return max(self.cfg.period[strategy], 16 * self.spacing())
 
     # one slot
-    def slot(self, hop, n_ticks, slot_frame, take, frame, strategy, force=None):
-        """frame maps channel -> (electrode, code, zc_valid, zc_offset). For a take, returns the
-        records as they enter the record FIFO, terminator included, else None. Every pulse record
-        must then go through check() in handoff order."""
+    def epoch_step(self, hop, coarse):
+        if self.shift == SHIFT_PLAIN:
+            return 125 * (self.last_hop + coarse)
+        if self.shift == SHIFT_NO_COARSE:
+            return 125 * hop
+        return 125 * (hop + coarse)
+
+    def slot(self, hop, n_ticks, slot_frame, take, frame, strategy, force=None, coarse=0):
+        """frame maps channel -> (electrode, code, zc_valid, zc_offset), and coarse is the step of
+        the slot in samples. For a take, returns the records as they enter the record FIFO,
+        terminator included, else None. Every pulse record must then go through check() in handoff
+        order. handoffs then holds the cycle after the take of every record while wci_link takes
+        each one on offer."""
         P = 125 * hop
+        shift = self.epoch_step(hop, coarse)
         self.window = P
+        self.last_hop = hop
 
         # guard steps before the frame is found empty
+        ramp_step = False
         if self.guard == "ramp":
             self.ramp_step = (self.ramp_step + 1) & 0xFF
             R = self.cfg.ramp_frames
@@ -116,6 +146,7 @@ class StimModel:
                 self.ceiling = 0
             else:
                 self.ceiling = (255 * (R - self.ramp_step)) // R
+                ramp_step = True
         if n_ticks + P >= HOLDOFF_TICKS:
             self.holdoff_done = True
         take = take and slot_frame
@@ -123,7 +154,12 @@ class StimModel:
 
         # window update
         for c in range(self.b.channels):
-            d = self.due[c] - 16 * P
+            d = self.due[c] - 16 * shift
+            if d < DUE_MIN:
+                self.events["due_below_range"] += 1
+            if coarse and self.carried[c]:
+                selected = active and c in frame
+                self.events["coarse_carried_selected" if selected else "coarse_carried_other"] += 1
             if d < 0 and not (self.carried[c] and active):
                 if self.carried[c]:
                     self.events["carried_restaggered"] += 1
@@ -137,20 +173,29 @@ class StimModel:
             self.due[c] = d
             self.carried[c] = False
         if self.prev is not None:
-            s, e = self.prev[0] - P, self.prev[1] - P
+            s, e = self.prev[0] - shift, self.prev[1] - shift
             self.prev = None if e < -FORGET_TICKS else (s, e)
         if self.check_prev is not None:
-            s, e = self.check_prev[0] - P, self.check_prev[1] - P
+            s, e = self.check_prev[0] - shift, self.check_prev[1] - shift
             self.check_prev = None if e < -FORGET_TICKS else (s, e)
+        self.checker_view = self.check_prev
 
+        self.handoffs = []
         if not take:
             return None
-        records = []
-        if active:
-            records = self.interleave(frame, P, strategy, force)
-        return records + [dict(TERMINATOR)]
+        if not active:
+            self.handoffs = [HANDOFF_EMPTY]
+            return [dict(TERMINATOR)]
+        steps = []
+        records = self.interleave(frame, P, strategy, force, steps) + [dict(TERMINATOR)]
+        # a frame without a selected channel takes no step, and its timing is not specified
+        if steps:
+            base = HANDOFF_BASE + (CEILING_CYCLES if ramp_step else 0)
+            self.handoffs = [base + HANDOFF_STEP * i + sum(steps[:i + 1])
+                             for i in range(len(records))]
+        return records
 
-    def interleave(self, frame, P, strategy, force):
+    def interleave(self, frame, P, strategy, force, steps):
         selected = sorted(frame.keys())
         S = self.spacing()
         T = self.period(strategy)
@@ -164,7 +209,8 @@ class StimModel:
             if self.prev is not None:
                 earliest = max(earliest, self.prev[1] + self.cfg.min_gap, self.prev[0] + S)
 
-            missed = self.advance(selected, period, earliest, frame) if self.catch_up else []
+            missed = self.advance(selected, period, earliest, frame) if self.catch_up else {}
+            steps.append(max(missed.values(), default=0))
             c = min(selected, key=lambda ch: (self.due[ch], ch))
             d = self.due[c]
             if any(self.due[o] == d for o in selected if o != c):
@@ -196,9 +242,12 @@ class StimModel:
         return records
 
     def advance(self, selected, period, earliest, frame):
-        missed = [c for c in selected if 16 * earliest >= self.due[c] + period[c]]
+        """Catch-up of one step. Returns the periods skipped by every channel that had missed its
+        pulse."""
+        missed = {c: 0 for c in selected if 16 * earliest >= self.due[c] + period[c]}
         for c in missed:
             k = (16 * earliest - self.due[c]) // period[c]
+            missed[c] = k
             self.due[c] += k * period[c]
             self.events["catch_up"] += 1
             self.events["zc_caught" if frame[c][2] else "plain_caught"] += 1

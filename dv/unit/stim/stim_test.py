@@ -4,7 +4,7 @@ import copy
 import random
 import sys
 
-from stim_model import Build, StimConfig, StimModel
+from stim_model import SHIFT_NO_COARSE, SHIFT_PLAIN, SHIFT_SPEC, Build, StimConfig, StimModel
 
 FIRST_BOUNDARY = 7 * 4000 + 512
 SLOT_DELAY = 2400
@@ -14,15 +14,24 @@ HOLDOFF_FRAMES = 15
 # pull patterns of the testbench
 PACE_EVERY_CYCLE, PACE_SHORT, PACE_LONG, PACE_HOLD = range(4)
 
+# fine corrections of the testbench timebase, per sample of a frame interval
+FINE_NONE, FINE_LENGTHEN, FINE_SHORTEN, FINE_ALTERNATE = range(4)
+
+# a previous pulse ending this far before the epoch cannot constrain a start at or after it
+RULE_MAX = 255
+
 
 class Frame:
     """pace picks the testbench's pull pattern (by frame index when None), hold keeps pulse_ready
     low for that many cycles after the take, and clear_after asserts clear_lockout while that many
-    records of the frame have been taken and the next one waits on pulse_o."""
+    records of the frame have been taken and the next one waits on pulse_o. coarse lengthens the
+    interval that ends at the frame's slot by that many samples, and fine corrects every sample
+    period from the frame's boundary to the next one (lengthened on even samples for
+    FINE_ALTERNATE)."""
 
     def __init__(self, hop, awake=True, cfg=None, limits=None, delay=400, force=None,
                  clear=False, strategy=0, records=None, reset=False, commit_write=None,
-                 pace=None, hold=0, clear_after=None):
+                 pace=None, hold=0, clear_after=None, coarse=0, fine=FINE_NONE):
         self.hop = hop
         self.awake = awake
         self.cfg = cfg
@@ -37,6 +46,8 @@ class Frame:
         self.pace = pace
         self.hold = hold
         self.clear_after = clear_after
+        self.coarse = coarse
+        self.fine = fine
 
 
 def map_records(rng, build, channels, zc=None, electrode_map=None, codes=(0, 255)):
@@ -357,23 +368,170 @@ def case_clear_ramp(build, rng):
     return frames
 
 
+def coarse_frames(rng, build, hop, count, channels, steps, zc_channels=(), strategies=(0,)):
+    """Frames at one hop with the coarse steps given by frame index, every one with the core
+    channels and a few others, and crossings on some of zc_channels."""
+    frames = []
+    pool = list(range(build.channels))
+    for f in range(count):
+        chosen = sorted(set(channels) | set(rng.sample(pool, rng.randint(0, 4))))
+        crossing = [c for c in zc_channels if c in chosen and rng.random() < 0.5]
+        zc = {c: rng.randrange(125 * hop) for c in crossing}
+        frames.append(Frame(hop, strategy=rng.choice(strategies), coarse=steps.get(f, 0),
+                            records=map_records(rng, build, chosen, zc)))
+    return frames
+
+
+def case_coarse4(build, rng):
+    cfg = StimConfig(build)
+    cfg.enable = 1
+    cfg.width, cfg.gap, cfg.min_gap = 25, 4, 4
+    cfg.period = [16 * 300, 16 * 170, 16 * 430, 0, 0, 0, 0, 0]
+    limits = {e: 4000 for e in range(build.electrodes)}
+    frames = holdoff_frames(rng, build, cfg, limits, list(range(8)))
+    # two steps in a row, so the second slot finds channels carried across the first
+    steps = {3: 1, 9: 3, 10: 2, 17: 3, 24: 1}
+    frames += coarse_frames(rng, build, 4, 30, range(8), steps, zc_channels=(0, 2),
+                            strategies=(0, 0, 1, 2))
+    return frames
+
+
+def case_coarse32(build, rng):
+    cfg = StimConfig(build)
+    cfg.enable = 1
+    cfg.width, cfg.gap, cfg.min_gap = 255, 63, 255
+    cfg.period = [65535, 16 * 500, 0, 0, 0, 0, 0, 0]
+    limits = {e: 51000 for e in range(build.electrodes)}
+    everyone = list(range(build.channels))
+    frames = [Frame(32, cfg=cfg, limits=limits, records=map_records(rng, build, everyone))]
+    frames += coarse_frames(rng, build, 32, 5, everyone, {}, zc_channels=(1, 3))
+
+    # channels carried into the long step but not selected in it, then selected again
+    frames.append(Frame(32, coarse=31, pace=PACE_EVERY_CYCLE,
+                        records=map_records(rng, build, list(range(6)), {1: 3000})))
+    frames.append(Frame(32, records=map_records(rng, build, everyone)))
+    frames += coarse_frames(rng, build, 32, 4, everyone, {1: 5, 3: 17}, zc_channels=(0, 3))
+
+    # the longest step from hop 4 to 32 leaves the carried channels that it does not select
+    # furthest behind at the next slot
+    frames.append(Frame(4, cfg=cfg.copy(build), records=map_records(rng, build, everyone)))
+    frames += [Frame(4, records=map_records(rng, build, everyone)) for _ in range(12)]
+    frames.append(Frame(32, cfg=cfg.copy(build), coarse=62, pace=PACE_EVERY_CYCLE,
+                        records=map_records(rng, build, list(range(6)))))
+    frames.append(Frame(32, records=map_records(rng, build, everyone)))
+
+    # the budget period, shorter than a pulse and its gap, so every step catches up and the long
+    # step costs the most catch-up cycles
+    faster = cfg.copy(build)
+    faster.width, faster.gap, faster.min_gap = 40, 8, 20
+    frames.append(Frame(32, cfg=faster, strategy=2, records=map_records(rng, build, everyone)))
+    frames += [Frame(32, strategy=strategy, coarse=k, pace=PACE_EVERY_CYCLE,
+                     records=map_records(rng, build, everyone))
+               for k, strategy in ((0, 2), (31, 2), (1, 1), (0, 1))]
+    return frames
+
+
+def hop_change_config(build):
+    # a period that does not divide the window changes, so every epoch step moves the phases
+    cfg = StimConfig(build)
+    cfg.enable = 1
+    cfg.width, cfg.gap, cfg.min_gap = 100, 10, 20
+    cfg.spacing = 63
+    cfg.period = [16 * 240] * 8
+    return cfg
+
+
+def case_coarse_hop(build, rng):
+    cfg = hop_change_config(build)
+    limits = {e: 25000 for e in range(build.electrodes)}
+    everyone = list(range(build.channels))
+    frames = holdoff_frames(rng, build, cfg, limits, [0, 5])
+
+    # from hop 32 to 4 with one sample, so the last window runs past the next epochs, then with 30
+    for k in (1, 30):
+        frames.append(Frame(32, cfg=cfg.copy(build), records=map_records(rng, build, everyone)))
+        frames += [Frame(32, records=map_records(rng, build, everyone)) for _ in range(2)]
+        frames.append(Frame(4, cfg=cfg.copy(build), coarse=k, pace=PACE_EVERY_CYCLE,
+                            records=map_records(rng, build, everyone)))
+        frames += [Frame(4, records=map_records(rng, build, everyone)) for _ in range(8)]
+
+    # from hop 4 to 32 with three samples and with two, under pulses short enough to leave the
+    # due times free, and two crossings late in the window, so the second one is carried
+    short = cfg.copy(build)
+    short.width, short.gap, short.min_gap = 20, 4, 4
+    few = [0, 1, 5, 9]
+    for k in (3, 2):
+        frames.append(Frame(4, cfg=short.copy(build), records=map_records(rng, build, few)))
+        frames += [Frame(4, records=map_records(rng, build, few)) for _ in range(7)]
+        frames += [Frame(4, records=map_records(rng, build, few, {0: 470, 1: 475}))
+                   for _ in range(3)]
+        frames.append(Frame(32, cfg=short.copy(build), coarse=k, pace=PACE_EVERY_CYCLE,
+                            records=map_records(rng, build, few)))
+        frames += [Frame(32, records=map_records(rng, build, few)) for _ in range(2)]
+    return frames
+
+
+def case_coarse_drop(build, rng):
+    cfg = StimConfig(build)
+    cfg.enable = 1
+    cfg.width, cfg.gap, cfg.min_gap = 25, 4, 4
+    # periods past the window, so the due times outlive a drop
+    cfg.period = [16 * 1800, 16 * 700, 16 * 2500, 0, 0, 0, 0, 0]
+    limits = {e: 4000 for e in range(build.electrodes)}
+    frames = holdoff_frames(rng, build, cfg, limits, list(range(6)))
+    more = cfg.copy(build)
+    frames += coarse_frames(rng, build, 4, 4, range(10), {}, strategies=(0, 1))
+    frames.append(Frame(8, cfg=more, records=map_records(rng, build, list(range(10)))))
+    frames += coarse_frames(rng, build, 8, 22, range(10), {2: 4, 7: 2, 13: 1, 14: 7, 19: 3},
+                            zc_channels=(0, 1), strategies=(0, 2, 2))
+    # a step right after a drop, a step on a drop, and a step at a slot while the path sleeps
+    base = len(frames) - 22
+    for f in (1, 7, 12):
+        frames[base + f].delay = LATE_DELAY
+    frames[base + 2].pace = PACE_EVERY_CYCLE
+    frames[base + 13] = Frame(8, awake=False, coarse=1)
+    return frames
+
+
+def case_fine(build, rng):
+    cfg = StimConfig(build)
+    cfg.enable = 1
+    cfg.width, cfg.gap, cfg.min_gap = 30, 4, 6
+    cfg.period = [5000, 9000, 0, 0, 0, 0, 0, 0]
+    limits = {e: 6000 for e in range(build.electrodes)}
+    frames = holdoff_frames(rng, build, cfg, limits, list(range(9)))
+    frames += coarse_frames(rng, build, 4, 6, range(9), {4: 2}, zc_channels=(0, 3),
+                            strategies=(0, 1))
+    frames.append(Frame(8, cfg=cfg.copy(build), records=map_records(rng, build, list(range(12)))))
+    frames += coarse_frames(rng, build, 8, 12, range(12), {5: 6}, zc_channels=(1, 2),
+                            strategies=(0, 1))
+    frames[-3].delay = LATE_DELAY
+    modes = [FINE_ALTERNATE, FINE_LENGTHEN, FINE_SHORTEN]
+    for f, frame in enumerate(frames):
+        frame.fine = FINE_ALTERNATE if f < HOLDOFF_FRAMES else modes[f % 3]
+    return frames
+
+
 CASES = {"inphase": case_inphase, "hop32": case_hop32, "hopchange": case_hopchange,
          "violation": case_violation, "limit_commit": case_limit_commit,
          "catchup": case_catchup, "carried": case_carried, "ties": case_ties,
          "boundary": case_boundary, "review": case_review, "stall": case_stall,
-         "clear_ramp": case_clear_ramp}
+         "clear_ramp": case_clear_ramp, "coarse4": case_coarse4, "coarse32": case_coarse32,
+         "coarse_hop": case_coarse_hop, "coarse_drop": case_coarse_drop, "fine": case_fine}
 
 
 class Replay:
     """The model driven frame by frame as the testbench drives the unit."""
 
-    def __init__(self, build, catch_up=True):
+    def __init__(self, build, catch_up=True, shift=SHIFT_SPEC):
         self.build = build
-        self.model = StimModel(build, catch_up)
+        self.model = StimModel(build, catch_up, shift)
         self.boundary = FIRST_BOUNDARY
         self.prev_hop = 8
         self.lines = []
         self.handed = {}
+        self.timed = 0
+        self.fine = None
 
     def frame(self, b, fr):
         model = self.model
@@ -388,15 +546,22 @@ class Replay:
             model.write_limit(*fr.commit_write)
         if fr.clear:
             model.clear_lockout()
+        assert 0 <= fr.coarse <= 62, "a coarse step is 1 to 62 samples"
+        assert not (fr.reset and fr.fine), "the fine count of a frame ends at the next boundary"
+        self.boundary += 4000 * fr.coarse
+        self.finish()
         slot = self.boundary + SLOT_DELAY
         ready = fr.awake and fr.delay + len(fr.records) + 50 < SLOT_DELAY
         frame = {r[0]: (r[1], r[2], r[4], r[5]) for r in fr.records if r[3]}
         before = model.violations
-        records = model.slot(fr.hop, slot // 32, fr.awake, ready, frame, fr.strategy, fr.force)
+        records = model.slot(fr.hop, slot // 32, fr.awake, ready, frame, fr.strategy, fr.force,
+                             fr.coarse)
         if fr.awake:
             self.lines.append(f"S {b} {'take' if ready else 'drop'}")
+        view = model.checker_view
+        self.lines.append("Q {} {} {} {}".format(b, *((1,) + view if view else (0, 0, 0))))
         if fr.reset:
-            self.model = StimModel(self.build, model.catch_up)
+            self.model = StimModel(self.build, model.catch_up, model.shift)
             self.boundary = FIRST_BOUNDARY
             self.prev_hop = 8
             self.lines.append(f"T {b} {self.model.stimulating()} {self.model.lockout()}")
@@ -417,16 +582,45 @@ class Replay:
                 self.lines.append(f"K {b} {model.stimulating()} {model.lockout()}")
         if records is not None:
             self.handed[b] = handed
+
+        # handoff cycles while the link takes every record on offer
+        pace = fr.pace if fr.pace is not None else b % 4
+        if pace == PACE_EVERY_CYCLE and fr.hold == 0 and fr.clear_after is None and model.handoffs:
+            self.lines += [f"H {b} {cycle}" for cycle in model.handoffs]
+            self.timed += 1
+
         self.lines += [f"V {b}"] * (model.violations - before)
         self.lines.append(f"T {b} {model.stimulating()} {model.lockout()}")
+        if fr.fine:
+            self.fine = (b, fr.fine, self.boundary)
         self.boundary += 4000 * fr.hop
         self.prev_hop = fr.hop
 
-    def fork(self, catch_up):
+    def finish(self):
+        """Corrections of the last frame, which end at the boundary now due."""
+        if self.fine is not None:
+            b, mode, start = self.fine
+            self.lines.append("F {} {} {}".format(b, *fine_counts(mode, start, self.boundary)))
+            self.fine = None
+
+    def fork(self, catch_up=True, shift=None):
         other = copy.deepcopy(self)
         other.model.catch_up = catch_up
+        if shift is not None:
+            other.model.shift = shift
         other.lines, other.handed = [], {}
         return other
+
+
+def fine_counts(mode, boundary, end):
+    """Lengthened and shortened sample periods from one boundary to the next."""
+    samples = range(boundary // 4000, end // 4000)
+    if mode == FINE_LENGTHEN:
+        return len(samples), 0
+    if mode == FINE_SHORTEN:
+        return 0, len(samples)
+    even = sum(1 for n in samples if n % 2 == 0)
+    return even, len(samples) - even
 
 
 def replay(build, frames):
@@ -435,7 +629,7 @@ def replay(build, frames):
     run = Replay(build)
     states = []
     for b, fr in enumerate(frames):
-        states.append(run.fork(True))
+        states.append(run.fork())
         old = run.fork(False)
         run.frame(b, fr)
         old.frame(b, fr)
@@ -443,14 +637,17 @@ def replay(build, frames):
             raise AssertionError(f"frame {b}: the two catch-up rules give different records")
         if (old.model.due, old.model.carried) != (run.model.due, run.model.carried):
             run.model.events["timers_differ"] += 1
+    run.finish()
     return run, states
 
 
-def first_difference(frames, states, start):
-    """First frame from start on whose records differ between the model and the superseded rule,
-    both started from the model's state before start."""
-    new, old = states[start].fork(True), states[start].fork(False)
-    for b in range(start, len(frames)):
+def first_difference(frames, states, start, shift=SHIFT_SPEC, stop=None):
+    """First frame from start on (and before stop) whose records differ between the model and a
+    superseded rule, the one-at-a-time catch-up or the epoch step given, both started from the
+    model's state before start."""
+    new = states[start].fork()
+    old = states[start].fork(shift != SHIFT_SPEC, shift)
+    for b in range(start, min(stop or len(frames), len(frames))):
         new.frame(b, frames[b])
         old.frame(b, frames[b])
         if new.handed.get(b) != old.handed.get(b):
@@ -491,6 +688,48 @@ def goals_boundary(build, frames, run, states):
     return [] if at == HOLDOFF_FRAMES + 1 else [f"the superseded rule first differs in frame {at}"]
 
 
+def coarse_steps(frames):
+    return [b for b, fr in enumerate(frames) if fr.coarse]
+
+
+def separated(frames, states, shift, steps, span=10):
+    return [b for b in steps if first_difference(frames, states, b, shift, b + span) is not None]
+
+
+def goals_coarse(build, frames, run, states):
+    steps = coarse_steps(frames)
+    apart = separated(frames, states, SHIFT_NO_COARSE, steps)
+    if apart != steps:
+        return [f"coarse steps {steps}, only {apart} change the records when k is ignored"]
+    return []
+
+
+def goals_coarse_hop(build, frames, run, states):
+    errors = goals_coarse(build, frames, run, states)
+    for b in coarse_steps(frames):
+        fr, before = frames[b], frames[b - 1]
+        if fr.hop == before.hop:
+            continue
+        if not separated(frames, states, SHIFT_PLAIN, [b]):
+            errors.append(f"frame {b}: a slot-to-slot epoch step gives the same records")
+        # only a window that ends after the next epoch can run into the next frames
+        if 125 * before.hop <= 125 * (fr.hop + fr.coarse):
+            continue
+
+        # the plain step puts pulses among those of the frame before, and its checker passes them
+        plain = states[b].fork(True, SHIFT_PLAIN)
+        plain.frame(b, fr)
+        ends = [r["offset"] + 2 * r["width"] + r["gap"] for r in run.handed[b - 1] if r["present"]]
+        shift = 125 * (fr.hop + fr.coarse)
+        starts = [shift + o for o in offsets(plain, b)]
+        gap = plain.model.cfg.min_gap
+        if plain.model.violations != states[b].model.violations:
+            errors.append(f"frame {b}: the checker of the slot-to-slot step finds a violation")
+        if not ends or not any(start < ends[-1] + gap for start in starts):
+            errors.append(f"frame {b}: no pulse of the slot-to-slot step runs into frame {b - 1}")
+    return errors
+
+
 GOALS = {
     "catchup": ({"zc_beside": 20, "zc_caught": 3, "plain_caught": 30, "catch_up_end": 20,
                  "timers_differ": 3}, None),
@@ -499,7 +738,15 @@ GOALS = {
     "ties": ({"tie": 20}, None),
     "boundary": ({"catch_up_end": 2}, goals_boundary),
     "review": ({"catch_up_end": 1}, goals_review),
+    "coarse4": ({"coarse_carried_selected": 20}, goals_coarse),
+    "coarse32": ({"coarse_carried_selected": 20, "coarse_carried_other": 5,
+                  "due_below_range": 2}, goals_coarse),
+    "coarse_hop": ({"coarse_carried_selected": 8}, goals_coarse_hop),
+    "coarse_drop": ({}, goals_coarse),
 }
+
+# the checker must pass every record of these cases
+CLEAN = {"coarse4", "coarse32", "coarse_hop", "coarse_drop", "fine"}
 
 
 def expected(build, case, frames):
@@ -509,6 +756,10 @@ def expected(build, case, frames):
               for name, n in minimums.items() if run.model.events[name] < n]
     if extra is not None:
         errors += extra(build, frames, run, states)
+    if case in CLEAN and run.model.violations:
+        errors.append(f"{run.model.violations} violations in a case that must have none")
+    if case in CLEAN and run.timed < 5:
+        errors.append(f"{run.timed} frames with their handoffs timed, at least 5 needed")
     return run.lines, errors
 
 
@@ -523,12 +774,12 @@ def write_scenario(path, frames):
     with open(path, "w") as f:
         f.write(f"N {len(frames)}\n")
         for fr in frames:
-            f.write("B {} {} {} {} {} {} {} {} {} {} {} {} {} {}\n".format(
+            f.write("B {} {} {} {} {} {} {} {} {} {} {} {} {} {} {} {}\n".format(
                 fr.hop, int(fr.awake), int(fr.cfg is not None), fr.delay,
                 force_code(fr.force), int(fr.clear), fr.strategy, len(fr.limits),
                 len(fr.records) if fr.awake else 0, int(fr.reset),
                 int(fr.commit_write is not None), -1 if fr.pace is None else fr.pace, fr.hold,
-                -1 if fr.clear_after is None else fr.clear_after))
+                -1 if fr.clear_after is None else fr.clear_after, fr.coarse, fr.fine))
             if fr.cfg is not None:
                 f.write("C " + " ".join(str(w) for w in fr.cfg.words()) + "\n")
             for e, v in fr.limits.items():
@@ -538,6 +789,47 @@ def write_scenario(path, frames):
             if fr.awake:
                 for r in fr.records:
                     f.write("R " + " ".join(str(x) for x in r) + "\n")
+
+
+def fields(lines, kind):
+    return [[int(x) for x in l.split()[1:]] for l in lines if l.startswith(kind + " ")]
+
+
+def check_handoffs(exp, obs):
+    """Handoff cycles after the take, in the frames that the model times."""
+    expected = fields(exp, "H")
+    timed = {e[0] for e in expected}
+    seen = [o for o in fields(obs, "H") if o[0] in timed]
+    for e, o in zip(expected, seen):
+        if e != o:
+            return f"frame {e[0]}: a record handed over in cycle {o[1]} after the take, expected {e[1]}"
+    if len(expected) != len(seen):
+        return f"{len(expected)} timed handoffs expected, {len(seen)} observed"
+    return None
+
+
+def check_checker(exp, obs):
+    """The checker's previous pulse after every window update. A pulse that ends more than
+    RULE_MAX ticks before the epoch cannot constrain a record, and the unit is free to forget it."""
+    expected, seen = fields(exp, "Q"), fields(obs, "Q")
+    if len(expected) != len(seen):
+        return f"checker state at {len(expected)} slots expected, {len(seen)} observed"
+    for e, o in zip(expected, seen):
+        if e[1] and e[3] + RULE_MAX >= 0:
+            if o[1:] != e[1:]:
+                return (f"frame {e[0]}: checker previous pulse {o[2]} to {o[3]} (valid {o[1]}) "
+                        f"after the window update, expected {e[2]} to {e[3]}")
+        elif o[1] and o[3] + RULE_MAX >= 0:
+            return (f"frame {e[0]}: checker previous pulse {o[2]} to {o[3]} after the window "
+                    f"update, expected none that can constrain a record")
+    return None
+
+
+def check_fine(exp, obs):
+    expected, seen = fields(exp, "F"), fields(obs, "F")
+    if expected != seen:
+        return f"lengthened and shortened sample periods per frame {seen}, expected {expected}"
+    return None
 
 
 def main():
@@ -578,21 +870,28 @@ def main():
     if len(exp_t) != len(obs_t):
         print(f"{case}: {len(exp_t)} status lines expected, {len(obs_t)} observed")
         return 1
-    exp = [l for l in exp if not l.startswith(("V", "T", "K"))]
-    obs = [l for l in obs if not l.startswith(("V", "T", "K"))]
-    for i, (e, o) in enumerate(zip(exp, obs)):
+    side = ("V", "T", "K", "Q", "H", "F")
+    exp_r = [l for l in exp if not l.startswith(side)]
+    obs_r = [l for l in obs if not l.startswith(side)]
+    for i, (e, o) in enumerate(zip(exp_r, obs_r)):
         if e != o:
             print(f"{case}: mismatch at line {i}: expected '{e}', observed '{o}'")
             return 1
-    if len(exp) != len(obs):
-        print(f"{case}: {len(exp)} expected lines, {len(obs)} observed")
+    if len(exp_r) != len(obs_r):
+        print(f"{case}: {len(exp_r)} expected lines, {len(obs_r)} observed")
         return 1
-    takes = sum(1 for l in exp if l.endswith("take"))
-    pulses = sum(1 for l in exp if l.startswith("P") and l.split()[2] == "1")
+    for error in (check_handoffs(exp, obs), check_checker(exp, obs), check_fine(exp, obs)):
+        if error:
+            print(f"{case}: {error}")
+            return 1
+    takes = sum(1 for l in exp_r if l.endswith("take"))
+    pulses = sum(1 for l in exp_r if l.startswith("P") and l.split()[2] == "1")
     ends = [l for l in exp_t if l.startswith("T")]
     stimulating = sum(1 for l in ends if l.split()[2] == "1")
-    print(f"{case}: {len(exp)} lines match ({takes} frames, {pulses} pulses, "
-          f"{len(exp_v)} violations, stimulating in {stimulating} of {len(ends)} frames)")
+    timed = len({l.split()[1] for l in exp if l.startswith("H")})
+    print(f"{case}: {len(exp_r)} lines match ({takes} frames, {pulses} pulses, "
+          f"{len(exp_v)} violations, stimulating in {stimulating} of {len(ends)} frames, "
+          f"handoffs timed in {timed} frames)")
     return 0
 
 

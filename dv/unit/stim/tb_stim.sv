@@ -13,6 +13,7 @@ module tb_stim;
   always #7.8125 clk = ~clk;
 
   wci_tick_t tick;
+  wci_timebase_t timebase;
   wci_stim_cfg_t cfg;
   wci_strategy_t strategy;
   wci_command_t command;
@@ -41,6 +42,7 @@ module tb_stim;
       .clk_i            (unit_clk),
       .rst_ni           (rst_n),
       .tick_i           (tick),
+      .timebase_i       (timebase),
       .cfg_i            (cfg),
       .strategy_i       (strategy),
       .command_i        (unit_command),
@@ -71,6 +73,8 @@ module tb_stim;
     int pace;
     int hold;
     int clear_after;
+    int coarse;
+    int fine;
     int commit_e;
     int commit_v;
     logic [191:0] cfg;
@@ -95,7 +99,7 @@ module tb_stim;
       int nlim, nrec;
       code = $fscanf(
           fd,
-          "B %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+          "B %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
           fr.hop,
           fr.awake,
           fr.commit,
@@ -109,9 +113,11 @@ module tb_stim;
           fr.commit_write,
           fr.pace,
           fr.hold,
-          fr.clear_after
+          fr.clear_after,
+          fr.coarse,
+          fr.fine
       );
-      if (code != 14) $fatal(1, "bad frame line %0d", f);
+      if (code != 16) $fatal(1, "bad frame line %0d", f);
       fr.cfg = '0;
       if (fr.commit != 0) begin
         int unsigned w[6];
@@ -147,13 +153,74 @@ module tb_stim;
     $fclose(fd);
   endtask
 
+  // nominal timebase: the sample count and the cycle number c of the sample period
+  localparam int FineNone = 0;
+  localparam int FineLengthen = 1;
+  localparam int FineShorten = 2;
+  localparam int FineAlternate = 3;
+
+  longint unsigned sample_count;
+  longint unsigned position;
+  int unsigned phase;
+  logic stretch;
+  int frame_fine;
+  int lengthened;
+  int shortened;
+
+  function automatic int correction(int mode, longint unsigned sample_index);
+    case (mode)
+      FineLengthen: return 1;
+      FineShorten: return -1;
+      FineAlternate: return sample_index % 2 == 0 ? 1 : -1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic restart_timebase();
+    cycle = 0;
+    sample_count = 0;
+    phase = 0;
+    position = 0;
+    stretch = 1'b0;
+    timebase = '0;
+  endtask
+
   // one cycle of the free-running clock, with the timebase strobes
   task automatic step();
+    int direction;
     @(posedge clk);
     #1;
     cycle++;
-    tick.link_bit = (cycle % 32) == 0;
-    tick.sample = (cycle % 4000) == 0;
+
+    // a lengthened sample period holds c = 2001 for two cycles, a shortened one skips it
+    if (stretch) begin
+      stretch = 1'b0;
+    end else begin
+      phase++;
+      if (phase == CYCLES_PER_SAMPLE) begin
+        phase = 0;
+        sample_count++;
+      end
+      if (phase == CORRECTION_CYCLE) begin
+        direction = correction(frame_fine, sample_count);
+        case (direction)
+          1: begin
+            stretch = 1'b1;
+            lengthened++;
+          end
+          -1: begin
+            phase++;
+            shortened++;
+          end
+          default: ;
+        endcase
+      end
+    end
+    position = sample_count * CYCLES_PER_SAMPLE + 64'(phase);
+    timebase.cycle = phase[CYCLE_W-1:0];
+    timebase.coarse = '0;
+    tick.link_bit = (phase % LINK_BIT_PERIOD) == 0;
+    tick.sample = phase == 0;
     tick.boundary = 1'b0;
     tick.frame_start = 1'b0;
     tick.slot = 1'b0;
@@ -198,6 +265,8 @@ module tb_stim;
   int   long_stalls;
   int   handoffs;
   int   clear_step;
+  int   take_age;
+  int   slot_age;
 
   logic clear_pending;
   logic clear_hold;
@@ -227,9 +296,20 @@ module tb_stim;
       clear_pending <= 1'b0;
       clear_step    <= 0;
       mid_clear     <= 1'b0;
+      take_age      <= 0;
+      slot_age      <= 0;
     end else begin
       link_req  <= '0;
       mid_clear <= 1'b0;
+      take_age  <= link_req.take ? 1 : take_age + 1;
+      if (tick.slot) slot_age <= 1;
+      else if (slot_age > 0 && slot_age < 3) slot_age <= slot_age + 1;
+
+      // the checker's previous pulse, after the window update and before the first verdict
+      if (slot_age == 2) begin
+        $fdisplay(out_fd, "Q %0d %0d %0d %0d", current_frame, dut.u_checker.prev_valid_q,
+                  $signed(dut.u_checker.prev_start_q), $signed(dut.u_checker.prev_end_q));
+      end
       if (tick.slot && tick.slot_frame) begin
         if (stim_frame.ready && stim_frame.frame_id == tick.frame_id) begin
           link_req.take <= 1'b1;
@@ -251,6 +331,7 @@ module tb_stim;
       if (pulse.valid && pulse_ready) begin
         $fdisplay(out_fd, "P %0d %0d %0d %0d %0d %0d %0d %0d", current_frame, pulse.present,
                   pulse.last, pulse.electrode, pulse.width, pulse.gap, pulse.code, pulse.offset);
+        $fdisplay(out_fd, "H %0d %0d", current_frame, take_age);
         if (pulse.last) pulling <= 0;
         handoffs  <= handoffs + 1;
         pull_wait <= stall(frame_pace);
@@ -330,6 +411,7 @@ module tb_stim;
     tick.hop = 6'd8;
     tick.frame_id = 8'hFF;
     tick.asleep = 1'b1;
+    timebase = '0;
     cfg = STIM_CFG_RESET;
     strategy = '0;
     command = '0;
@@ -339,12 +421,15 @@ module tb_stim;
     frame_pace = PaceEveryCycle;
     frame_hold = 0;
     frame_clear_after = -1;
+    frame_fine = FineNone;
+    lengthened = 0;
+    shortened = 0;
 
     // a falling edge, so the asynchronous reset acts without a clock
     #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     #1 rst_n = 1'b1;
-    cycle = 0;
+    restart_timebase();
     tick.link_bit = 1'b1;
     tick.sample = 1'b1;
 
@@ -359,16 +444,25 @@ module tb_stim;
     hop = 8;
     foreach (frames[f]) begin
       frame_t fr;
+      logic cleared, queued;
       fr = frames[f];
 
+      // a coarse step moves the boundary and the slot by whole samples
+      boundary += 64'(fr.coarse) * CYCLES_PER_SAMPLE;
+
       // status at the end of the previous frame
-      while (cycle + 400 < boundary) step();
-      if (f > 0) $fdisplay(out_fd, "T %0d %0d %0d", f - 1, status.stimulating, status.lockout);
+      while (position + 400 < boundary) step();
+      if (f > 0) begin
+        if (frame_fine != FineNone) begin
+          $fdisplay(out_fd, "F %0d %0d %0d", f - 1, lengthened, shortened);
+        end
+        $fdisplay(out_fd, "T %0d %0d %0d", f - 1, status.stimulating, status.lockout);
+      end
 
       // limits go to the pending copy during the previous frame
       foreach (fr.limit_e[k]) cfg_write(fr.limit_e[k], fr.limit_v[k]);
       foreach (fr.limit_e[k]) cfg_read_check(fr.limit_e[k], fr.limit_v[k] & 16'hFFFF);
-      while (cycle + 1 < boundary) step();
+      while (position + 1 < boundary) step();
       if (pulling != 0) $fatal(1, "frame %0d still being pulled at the next boundary", f - 1);
 
       // a limit write whose ack falls in the commit cycle
@@ -383,6 +477,10 @@ module tb_stim;
 
       // boundary, commit and frame start
       step();
+      if (position != boundary) $fatal(1, "boundary of frame %0d missed", f);
+      frame_fine = fr.fine;
+      lengthened = 0;
+      shortened = 0;
       current_frame = f;
       frame_hop = fr.hop;
       frame_pace = fr.pace >= 0 ? fr.pace : f % 4;
@@ -405,14 +503,23 @@ module tb_stim;
       end
 
       // clear, map records, slot
-      for (int c = 1; c <= SlotDelay; c++) begin
+      cleared = 1'b0;
+      queued  = 1'b0;
+      while (position < boundary + SlotDelay) begin
         step();
-        if (c == 1) cfg_req = '0;
-        if (c == 100 && fr.clear != 0) command.clear_lockout = 1'b1;
-        if (c == fr.delay) foreach (fr.records[k]) map_queue.push_back(fr.records[k]);
+        cfg_req = '0;
+        if (fr.clear != 0 && !cleared && position >= boundary + 100) begin
+          command.clear_lockout = 1'b1;
+          cleared = 1'b1;
+        end
+        if (!queued && position >= boundary + 64'(fr.delay)) begin
+          foreach (fr.records[k]) map_queue.push_back(fr.records[k]);
+          queued = 1'b1;
+        end
       end
       tick.slot = 1'b1;
       tick.slot_frame = fr.awake != 0;
+      timebase.coarse = fr.coarse[HOP_W-1:0];
       // backdoor fault on the scheduler output, for the whole frame
       release dut.sched_rec.width;
       release dut.sched_rec.offset;
@@ -435,7 +542,7 @@ module tb_stim;
           if (map_ready) $fatal(1, "map_ready_o high in reset");
         end
         rst_n = 1'b1;
-        cycle = 0;
+        restart_timebase();
         tick = '0;
         tick.link_bit = 1'b1;
         tick.sample = 1'b1;
@@ -449,14 +556,17 @@ module tb_stim;
         continue;
       end
       if (fr.delay > SlotDelay) begin
-        while (cycle < boundary + fr.delay) step();
+        while (position < boundary + 64'(fr.delay)) step();
         foreach (fr.records[k]) map_queue.push_back(fr.records[k]);
       end
       boundary += 64'(fr.hop) * 4000;
     end
-    while (cycle + 400 < boundary) step();
+    while (position + 400 < boundary) step();
+    if (frame_fine != FineNone) begin
+      $fdisplay(out_fd, "F %0d %0d %0d", frames.size() - 1, lengthened, shortened);
+    end
     $fdisplay(out_fd, "T %0d %0d %0d", frames.size() - 1, status.stimulating, status.lockout);
-    while (cycle + 1 < boundary) step();
+    while (position + 1 < boundary) step();
     $display("stim clock enabled in %0d of %0d cycles outside %0d stalled cycles", busy_cycles,
              cycle - stall_cycles, stall_cycles);
     if (busy_cycles * 4 > cycle - stall_cycles) begin
