@@ -10,6 +10,7 @@ ZC_TERMS = 5
 SELECT_MIN = 4
 SELECT_MAX = 12
 TICKS_PER_SAMPLE = 125
+HOP_MAX = 32
 SAMPLE_MAX = (1 << 19) - 1
 SAMPLE_MIN = -(1 << 19)
 FS = 16000.0
@@ -31,6 +32,8 @@ class SelModel:
         self.active = [[0] * ZC_TERMS for _ in range(ZC_CHANNELS)]
         self.zc_enable = 0
         self.asleep = True
+        self.hop = HOP_MAX
+        self.next_hop = HOP_MAX
         self.clear_state()
         self.hop_full = False
         self.index = 0
@@ -38,9 +41,9 @@ class SelModel:
         self.snapshot = [None] * ZC_CHANNELS
 
     def reset(self):
-        asleep, zc_enable = self.asleep, self.zc_enable
+        kept = self.asleep, self.zc_enable, self.hop, self.next_hop
         self.__init__(self.channels)
-        self.asleep, self.zc_enable = asleep, zc_enable
+        self.asleep, self.zc_enable, self.hop, self.next_hop = kept
 
     def clear_state(self):
         self.x = [0, 0]
@@ -72,6 +75,7 @@ class SelModel:
             self.hop_full = not (commit or wake)
         if commit:
             self.active = [row[:] for row in self.pending]
+            self.hop = self.next_hop
         if commit or wake:
             self.clear_state()
             self.hop_full = False
@@ -86,8 +90,10 @@ class SelModel:
             y1, y2 = self.y[k]
             acc = b0 * value + b1 * self.x[0] + b2 * self.x[1] - a1 * y1 - a2 * y2
             y = clamp((acc + (1 << 15)) >> 16, SAMPLE_MIN, SAMPLE_MAX)
-            if y1 < 0 <= y and self.found[k] is None:
-                self.found[k] = TICKS_PER_SAMPLE * self.index
+            # a lengthened interval keeps only the crossings inside the frame period
+            stamp = TICKS_PER_SAMPLE * self.index
+            if y1 < 0 <= y and self.found[k] is None and stamp < TICKS_PER_SAMPLE * self.hop:
+                self.found[k] = stamp
             self.y[k] = [y, y1]
         self.x = [value, self.x[0]]
         self.index += 1
@@ -338,6 +344,48 @@ def main():
     out.add("tick", 1, 0, 0)
     model.tick(True, False, False)
     emit_frame(out, model, rng, records, 0, 1, select_count, 0)
+
+    # filters 0 and 1 as the input and its negation, filter 3 as the input one sample late
+    copies = {0: [1 << 16, 0, 0, 0, 0], 1: [-(1 << 16), 0, 0, 0, 0], 3: [0, 1 << 16, 0, 0, 0]}
+    for k, terms in copies.items():
+        for term, value in enumerate(terms):
+            model.write(8 * k + term, value & 0x3FFFF)
+            out.add("write", 8 * k + term, f"{value & 0x3FFFF:x}", 0)
+
+    def interval(values, commit=False, hop=None):
+        if hop is not None:
+            out.add("hop", hop)
+            model.next_hop = hop
+        for value in values:
+            out.add("sample", value)
+            model.sample(value)
+        out.add("tick", 1, int(commit), 0)
+        model.tick(True, commit, False)
+        levels = rng.integers(1000, 3000, channels)
+        records = [(c, int(levels[c])) for c in range(channels)]
+        emit_frame(out, model, rng, records, 0, 1, select_count, 0)
+        return [model.snapshot[k] for k in (0, 1, 3)]
+
+    def expect(seen, wanted, what):
+        if seen != wanted:
+            raise SystemExit(f"case not reached: {what} gives crossings {seen}, not {wanted}")
+
+    # hop 8, then coarse steps of 4 samples
+    interval([], commit=True, hop=8)
+    interval([-5] * 8)
+    interval([-5] * 8)
+    expect(interval([-5] * 9 + [6, -3, -2]), [None] * 3, "every crossing past the hop")
+    expect(interval([-3] * 7 + [5] * 5), [875, None, None], "crossings at 875 and 1000 ticks")
+
+    # hop 32, then coarse steps of 31 samples, whose stamps past 4,095 would wrap below 4,000
+    interval([-3] * 8, commit=True, hop=32)
+    interval([-3] * 32)
+    interval([-3] * 32)
+    long_step = [-3] * 40 + [6] * 2 + [-4] * 8 + [7] * 10 + [-3] * 3
+    expect(interval(long_step), [None] * 3, "crossings from 5,000 ticks on")
+    expect(interval([-3] * 31 + [5] * 20 + [-2] * 12), [3875, None, None],
+           "crossings at 3,875, 4,000 and 6,375 ticks")
+    expect(interval([-2] * 10 + [3] * 22), [1250, None, 1375], "a plain hop after the steps")
 
     out.save()
     print(f"wrote {out.frames} frames to {args.out}")

@@ -31,6 +31,9 @@ module tb_sel;
   wci_sel_rec_t twin_sel_rec;
   logic twin_busy;
 
+  // the hop of the committed CTL block, taken in the boundary cycle of a commit
+  int next_hop = HOP_MAX;
+
   int errors = 0;
   int checked = 0;
   int cycles = 0;
@@ -130,6 +133,7 @@ module tb_sel;
       tick.boundary = 1'b1;
       tick.frame_start = !tick.asleep;
       tick.commit = 1'b1;
+      tick.hop = HOP_W'(next_hop);
     end
     @(negedge clk);
     tick.boundary = 1'b0;
@@ -147,6 +151,7 @@ module tb_sel;
     tick.frame_start = boundary && !tick.asleep;
     tick.commit = commit;
     tick.wake = wake;
+    if (boundary && commit) tick.hop = HOP_W'(next_hop);
     @(negedge clk);
     tick.boundary = 1'b0;
     tick.frame_start = 1'b0;
@@ -297,6 +302,7 @@ module tb_sel;
 
     tick = '0;
     tick.asleep = 1'b1;
+    tick.hop = HOP_W'(HOP_MAX);
     cfg = SEL_CFG_RESET;
     strategy = '0;
     cfg_req = '0;
@@ -332,6 +338,10 @@ module tb_sel;
         "tick": begin
           code = $fscanf(fd, "%d %d %d", a, b, c);
           pulse_tick(a[0], b[0], c[0]);
+        end
+        "hop": begin
+          code = $fscanf(fd, "%d", a);
+          next_hop = a;
         end
         "cfg": begin
           code = $fscanf(fd, "%h %h", word0, word1);
