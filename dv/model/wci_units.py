@@ -405,10 +405,14 @@ class Scheduler:
             self.state = "ramp"
             self.j = 0
 
-    def slot(self, window, take, drop, frame_id, cfg, period, n_ticks, limits, ramp_frames, clear=None):
+    def slot(self, window, take, drop, frame_id, cfg, period, n_ticks, limits, ramp_frames, clear=None,
+             coarse=0):
         """One slot; returns the records handed to the link for a take (terminator included). clear is
-        the cycle of the next clear_lockout command counted from the take (-1 for the slot cycle), or None."""
+        the cycle of the next clear_lockout command counted from the take (-1 for the slot cycle), or None.
+        coarse is the step of the slot in samples, which moves the epoch by 125 ticks each on top of the
+        new window."""
         spacing = max(cfg["spacing"], self.spacing_min)
+        step = window + model.TICKS_PER_SAMPLE * coarse
         self.ramp_step = False
         if self.state == "ramp":
             self.j += 1
@@ -428,16 +432,16 @@ class Scheduler:
         self.active = active
         self.carried_in = sum(self.carried) if active else 0
         for c in range(self.channels):
-            self.due[c] -= 16 * window
+            self.due[c] -= 16 * step
             if self.due[c] < 0 and not (self.carried[c] and active):
                 self.due[c] = 16 * 64 * c
             if active and c in self.selection and self.selection[c][2]:
                 self.due[c] = 16 * self.selection[c][3]
             self.carried[c] = 0
         if self.prev is not None:
-            self.prev = (self.prev[0] - window, self.prev[1] - window)
+            self.prev = (self.prev[0] - step, self.prev[1] - step)
         if self.check_prev is not None:
-            self.check_prev = (self.check_prev[0] - window, self.check_prev[1] - window)
+            self.check_prev = (self.check_prev[0] - step, self.check_prev[1] - step)
         if drop:
             self.ready = False
             self.dropped_id = frame_id
