@@ -143,7 +143,7 @@ module wci_bil
   assign timestamp = rx_bit && rx_index == CountW'(BIL_SYNC_BITS - 1);
 
   // a bit in the third tick still belongs to the open burst
-  assign judge = rx_open_q && tick_i.link_bit && !bin_bit_i.valid && rx_gap_q == 2'd2;
+  assign judge = rx_open_q && tick_i.link_bit && !bin_bit_i.valid && rx_gap_q == 2'(BIL_GAP_TICKS - 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
