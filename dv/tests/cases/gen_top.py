@@ -275,7 +275,7 @@ def t_e2e(test, hop, all_channel=False, seconds=0.07):
 
 def host_responses(test):
     test.mark("host_responses")
-    test.read(0x0034, 0, error=1)
+    test.read(0x0044, 0, error=1)
     test.read(0x0104, 0, error=1)
     test.write(0x0600, 1, error=1)
     test.write(regs.ADDR["ID"], 0x12345678, error=1)
