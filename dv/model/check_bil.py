@@ -1,15 +1,17 @@
 #!/usr/bin/env python3
-# Readings of the bil log and test formats where they leave a choice:
-# - Lines of one cycle may come in any order. The inputs of a cycle act in the order cfg, stim, sample,
+# readings of the bil log and test formats where they leave a choice:
+# - lines of one cycle may come in any order. The inputs of a cycle act in the order cfg, stim, sample,
 #   slot, bit, and a burst that closes at a tick of that cycle is judged after them.
-# - A log may start without a reset line, and then its first line is the first cycle out of reset.
-# - A fine line logged in the cycle of a sample strobe belongs to the strobe before that one.
-# - The peer hop is the hop itself, the message field plus one.
-# - A message cut short by a commit that changes the role is logged in the cycle after the commit with the
+# - a log may start without a reset line, and then its first line is the first cycle out of reset.
+# - a fine line logged in the cycle of a sample strobe belongs to the strobe before that one.
+# - the peer hop is the hop itself, the message field plus one.
+# - a message cut short by a commit that changes the role is logged in the cycle after the commit with the
 #   bits whose ticks ended before it.
-# - The lock time runs from the last bit of the follower's first steering message to its first lock event.
-# - The slot error of a follower slot is taken against the nearest leader slot, and slots within half a
-#   slot interval of the end of the leader's log are not compared.
+# - the lock time runs from the last bit of the follower's first steering message to its first lock event.
+# - a status or peer line that repeats the line before it is an error, and so is a bit whose position
+#   differs from the one given by the slot and sample lines before it.
+# - the slot error of a follower slot is taken against the nearest leader slot, and slots within half of
+#   the leader's last slot interval of the end of its log are not compared.
 # - relock counts a reset of a locked follower as a loss of lock, and needs at least one loss.
 # - stays_locked and relock set to false expect the opposite outcome.
 import argparse
@@ -161,7 +163,10 @@ def slot_errors(test, leader, follower, pair, windows):
     start = first_lock[0].time
     offset = 32 * test.get("offset_ticks", 0)
     follower_period = period[pair.follower]
-    interval = 4000 * test["hop"] * period[pair.leader]
+    if len(leader_times) > 1:
+        interval = leader_times[-1] - leader_times[-2]
+    else:
+        interval = 4000 * test["hop"] * period[pair.leader]
     leader_end = leader.lines[-1].time
     errors = []
     skipped = 0

@@ -285,7 +285,7 @@ class Processor:
             return -1
         return 0
 
-    # Outputs come a random number of cycles after their sample or tick, inside the windows allowed. The
+    # outputs come a random number of cycles after their sample or tick, inside the windows allowed. The
     # outputs of one tick share one delay, so that a later snapshot never lands before an earlier one.
     def delay(self, low, high, tick=None):
         if tick is None:
@@ -506,7 +506,7 @@ def simulate(setup, folder, stop_at_lock=False, stop=None, hook=None):
     simulation.steering = {}
     hop = setup["hop"]
     leader_cfg = {"role": 1, "hop": hop, "interval": setup.get("interval", 1)}
-    follower_cfg = {"role": 2, "hop": setup.get("follower_hop", hop), "interval": setup.get("interval", 1),
+    follower_cfg = {"role": 2, "hop": hop, "interval": setup.get("interval", 1),
                     "offset": setup["offset_ticks"], "latency": setup["latency_cycles"]}
     roles = setup["roles"]
     configs = {"leader": leader_cfg, "follower": follower_cfg}

@@ -194,7 +194,7 @@ def split_segments(lines):
     return segments
 
 
-# timebase of one segment, rebuilt from the sample and slot strobes
+# timebase from the strobes
 
 class Timeline:
     def __init__(self, samples, slots):
@@ -230,7 +230,7 @@ class Timeline:
             raise LogError("no sample strobe from cycle %d to cycle %d" % (self.samples[index], cycle))
         return index, self.samples[index]
 
-    # nominal stamp: period x 4000 + c
+    # stamp of a cycle, 4000 per sample period plus c
     def stamp(self, cycle):
         period, start = self.period_of(cycle)
         offset = cycle - start
@@ -241,7 +241,7 @@ class Timeline:
             offset += 1
         return period * CYCLES_PER_SAMPLE + offset
 
-    # cycle of a tick stamp, with its slack where the length of a sample period is not known
+    # a tick after cycle 2001 of a period whose length is not logged yet is given a slack of one cycle.
     def cycle_at(self, stamp):
         period, offset = divmod(stamp, CYCLES_PER_SAMPLE)
         count = len(self.samples)
@@ -303,7 +303,7 @@ class Message:
         self.expect = expect
 
 
-# one wci_bil between two resets
+# one unit between resets
 
 class Unit:
     def __init__(self, segment, results):
@@ -345,7 +345,7 @@ class Unit:
         value = self.cfg[name]
         return 1 if value == 0 and name in ("interval", "lock_count", "loss_count") else value
 
-    # Two changes of a held value in one window may show as one, or as none when the second restores the
+    # two changes of a held value in one window may show as one, or as none when the second restores the
     # value from before the first, so the earlier one is optional and so is a restoring one.
     def expect(self, stream, value, low, high, note, before=None):
         entries = self.expected[stream]
@@ -373,7 +373,7 @@ class Unit:
     def event(self, name, low, high, note):
         self.expect("event " + name, name, low, high, note)
 
-    # replay in cycle order, inputs of a cycle before its tick actions
+    # replay in cycle order
     def run(self):
         lines = self.segment.lines
         if not lines or lines[0].cycle != self.segment.start:
@@ -401,6 +401,8 @@ class Unit:
         if self.burst is not None and self.burst.close_cycle < limit:
             self.judge()
 
+    # a slot acts before a burst that closes at the same tick, so the sent status, the opportunity and the
+    # slot counts see the state of the slot cycle. A bit in the closing cycle still joins its burst.
     def step(self, cycle, group):
         if "cfg" in group:
             self.configure(cycle, group["cfg"])
@@ -459,6 +461,7 @@ class Unit:
         if burst is None:
             burst = self.burst = Burst(cycle, line.time)
         burst.bits.append(data)
+        # no position before the first slot since reset or the role change, so such a message cannot steer
         if len(burst.bits) == SYNC_BITS:
             burst.timestamp = stamp - self.slot_stamp if self.slot_stamp is not None else None
             burst.pending = self.pending
@@ -494,6 +497,7 @@ class Unit:
         note = "slot in cycle %d" % cycle
         self.slot_stamp = stamp
         self.slot_count += 1
+        # the slot that carries the step is already on the new grid
         if coarse:
             self.pending = False
         if self.countdown == 0:
@@ -501,6 +505,7 @@ class Unit:
             self.opportunity(cycle, stamp)
         else:
             self.countdown -= 1
+        # counts are compared with >= so that a setting lowered below a count acts at the next slot
         self.missing = min(self.missing + 1, COUNT_LIMIT)
         if self.role == FOLLOWER:
             if self.missing >= self.setting("interval") + 1:
@@ -511,6 +516,8 @@ class Unit:
                 self.event("unlock", low, high, note + ", loss")
         self.publish(low, high, note)
 
+    # a message is open from its opportunity to its last tick, so an opportunity is also skipped while the
+    # previous message waits to start.
     def opportunity(self, cycle, stamp):
         tick = stamp // TICK_CYCLES
         if self.message is not None and tick <= self.message.end_tick:
@@ -596,7 +603,7 @@ class Unit:
             self.event("unlock", low, high, note)
 
 
-# streams of the log outputs, per segment
+# logged outputs
 
 def observed_streams(segment, results):
     streams = defaultdict(list)
