@@ -96,12 +96,12 @@ which changes only at a commit.
    * - 2
      - 4:0
      - kp_shift
-     - 8
+     - 6
      - Proportional gain shift
    * - 2
      - 12:8
      - ki_shift
-     - 13
+     - 12
      - Integral gain shift
    * - 2
      - 23:16

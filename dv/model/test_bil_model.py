@@ -22,7 +22,7 @@ LOCK_TARGET_MS = 300
 ERROR_TARGET_CYCLES = 32
 
 RESET_CFG = {"role": 0, "interval": 1, "offset": 0, "latency": 0, "lock_window": 16, "unlock_window": 64,
-             "kp_shift": 8, "ki_shift": 13, "lock_count": 8, "loss_count": 16, "hop": 8}
+             "kp_shift": 6, "ki_shift": 12, "lock_count": 8, "loss_count": 16, "hop": 8}
 CFG_ORDER = ("role", "interval", "offset", "latency", "lock_window", "unlock_window", "kp_shift", "ki_shift",
              "lock_count", "loss_count", "hop")
 
