@@ -81,6 +81,7 @@ endef
 TESTS :=
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tb/test.mk
+-include dv/model/bil.mk
 
 .PHONY: all lint elab test $(TESTS)
 all: lint elab test
@@ -226,4 +227,4 @@ COVERAGE_RUNS := \
 .PHONY: coverage
 coverage:
 	@python3 dv/coverage/coverage.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage \
-		--tests "$(filter-out test-gates-%,$(TESTS))" $(COVERAGE_RUNS)
+		--tests "$(filter-out test-gates-% test-bil-model,$(TESTS))" $(COVERAGE_RUNS)
