@@ -14,12 +14,14 @@ module tb_wci_ctl;
       SEL_CFG_WORDS,
       MAP_CFG_WORDS,
       STIM_CFG_WORDS,
-      LINK_CFG_WORDS
+      LINK_CFG_WORDS,
+      BIL_CFG_WORDS
   };
   localparam int unsigned WordCount = CTL_CFG_WORDS + PDM_CFG_WORDS + FE_CFG_WORDS + FFT_CFG_WORDS +
       ENV_CFG_WORDS + FEAT_CFG_WORDS + TREE_CFG_WORDS + ARB_CFG_WORDS + SEL_CFG_WORDS +
-      MAP_CFG_WORDS + STIM_CFG_WORDS + LINK_CFG_WORDS;
+      MAP_CFG_WORDS + STIM_CFG_WORDS + LINK_CFG_WORDS + BIL_CFG_WORDS;
   localparam logic [WordCount*32-1:0] ResetWords = {
+    BIL_CFG_RESET,
     LINK_CFG_RESET,
     STIM_CFG_RESET,
     MAP_CFG_RESET,
@@ -34,6 +36,7 @@ module tb_wci_ctl;
     CTL_CFG_RESET
   };
   localparam longint MaxCycles = 4_000_000;
+  localparam logic [IRQ_COUNT-1:0] IrqAll = '1;
 
   // build word from the register description
   localparam logic [31:0] BuildLarge = 32'h8816_162E;
@@ -74,7 +77,12 @@ module tb_wci_ctl;
   logic bt_strobe = 1'b0;
   logic bt_data = 1'b0;
   wci_bt_bit_t bt_bit;
+  logic bin_strobe = 1'b0;
+  logic bin_data = 1'b0;
+  wci_bt_bit_t bin_bit;
   wci_tick_t tick;
+  wci_timebase_t timebase;
+  wci_steer_t steer = '0;
   wci_command_t command;
   logic [UNIT_COUNT-1:0] clk_enable;
   logic [UNIT_COUNT-1:0] unit_busy = '0;
@@ -92,6 +100,7 @@ module tb_wci_ctl;
   wci_map_cfg_t map_cfg;
   wci_stim_cfg_t stim_cfg;
   wci_link_cfg_t link_cfg;
+  wci_bil_cfg_t bil_cfg;
   wci_fft_status_t fft_status;
   wci_tree_status_t tree_status;
   wci_strategy_t strategy = '0;
@@ -101,6 +110,9 @@ module tb_wci_ctl;
   wci_tree_status_t tree_levels = '0;
   wci_stim_status_t stim_levels = '0;
   wci_link_status_t link_levels = '0;
+  wci_bil_status_t bil_status;
+  wci_bil_status_t bil_levels = '0;
+  logic discard_event = 1'b0;
   logic [IRQ_COUNT-1:0] directed_events = '0;
   logic [IRQ_COUNT-1:0] random_events_q = '0;
   logic [IRQ_COUNT-1:0] events_in;
@@ -119,6 +131,12 @@ module tb_wci_ctl;
     link_status.drop_event = events_in[IRQ_DROP];
     fft_status = fft_levels;
     fft_status.overflow_event = events_in[IRQ_OVERFLOW];
+    bil_status = bil_levels;
+    bil_status.conflict_event = events_in[IRQ_BIL_CONFLICT];
+    bil_status.mismatch_event = events_in[IRQ_BIL_MISMATCH];
+    bil_status.lock_event = events_in[IRQ_BIL_LOCK];
+    bil_status.unlock_event = events_in[IRQ_BIL_UNLOCK];
+    bil_status.discard_event = discard_event;
   end
   logic irq;
   wci_status_t status;
@@ -142,7 +160,12 @@ module tb_wci_ctl;
       .bt_strobe_i  (bt_strobe),
       .bt_data_i    (bt_data),
       .bt_bit_o     (bt_bit),
+      .bin_strobe_i (bin_strobe),
+      .bin_data_i   (bin_data),
+      .bin_bit_o    (bin_bit),
       .tick_o       (tick),
+      .timebase_o   (timebase),
+      .steer_i      (steer),
       .command_o    (command),
       .clk_enable_o (clk_enable),
       .unit_busy_i  (unit_busy),
@@ -160,11 +183,13 @@ module tb_wci_ctl;
       .map_cfg_o    (map_cfg),
       .stim_cfg_o   (stim_cfg),
       .link_cfg_o   (link_cfg),
+      .bil_cfg_o    (bil_cfg),
       .fft_status_i (fft_status),
       .tree_status_i(tree_status),
       .strategy_i   (strategy),
       .stim_status_i(stim_status),
       .link_status_i(link_status),
+      .bil_status_i (bil_status),
       .irq_o        (irq),
       .status_o     (status)
   );
@@ -203,10 +228,11 @@ module tb_wci_ctl;
     result.read_only = 1'b0;
     word_addr = int'(addr) & 'hFFFC;
     if (addr[15:12] == 0) begin
-      if (word_addr <= 'h30) begin
+      if (word_addr <= 'h40) begin
         result.kind = KIND_LIVE;
         result.index = word_addr;
-        result.read_only = word_addr inside {'h00, 'h04, 'h0C, 'h1C, 'h20, 'h24, 'h28, 'h2C, 'h30};
+        result.read_only = word_addr inside {'h00, 'h04, 'h0C, 'h1C, 'h20, 'h24, 'h28, 'h2C, 'h30,
+                                             'h34, 'h38, 'h3C, 'h40};
       end else if (word_addr >= 'h100 && word_addr < 'h100 + 'h20 * BLOCK_COUNT) begin
         int block = (word_addr - 'h100) / 'h20;
         int word = (word_addr % 'h20) / 4;
@@ -312,7 +338,7 @@ module tb_wci_ctl;
   logic [31:0] committed_m[WordCount];
   logic [IRQ_COUNT-1:0] irq_m, irq_enable_m;
   bit irq_expected;
-  int drop_m, frame_count_m, telemetry_m;
+  int drop_m, frame_count_m, telemetry_m, discard_m;
   logic [4:0] electrode_m;
   wci_command_t command_m;
   bit in_transfer;
@@ -324,6 +350,27 @@ module tb_wci_ctl;
   int transfer_requests;
   logic [31:0] table_m[UNIT_COUNT][logic [11:0]];
   int frame_starts_seen, commits_seen, wakes_seen;
+
+  // timebase position and corrections of the model
+  int c_m;
+  int period_m;
+  bit repeated_m;
+  bit fine_wait_m;
+  bit fine_lengthen_m;
+  int coarse_m;
+  int coarse_period_m;
+  int coarse_extra_m;
+  int fine_applied, coarse_carried;
+
+  // strobes of every sample period and link ticks of every slot interval
+  int period_cycles, period_pdm, period_tdm, period_link;
+  bit period_counted;
+  int periods_long, periods_short;
+  int slot_ticks;
+  int slot_hop;
+  bit slot_counted;
+  int period_lengths[$];
+  int slot_intervals[$];
 
   function automatic logic [31:0] hop_clamped(logic [31:0] word);
     logic [31:0] result = word;
@@ -353,6 +400,23 @@ module tb_wci_ctl;
     drop_m = 0;
     frame_count_m = 0;
     telemetry_m = 0;
+    discard_m = 0;
+    c_m = 0;
+    period_m = 0;
+    repeated_m = 0;
+    fine_wait_m = 0;
+    fine_lengthen_m = 0;
+    coarse_m = 0;
+    coarse_period_m = -1;
+    coarse_extra_m = 0;
+    period_cycles = 0;
+    period_pdm = 0;
+    period_tdm = 0;
+    period_link = 0;
+    period_counted = 0;
+    slot_ticks = 0;
+    slot_hop = 0;
+    slot_counted = 0;
     electrode_m = '0;
     command_m = '0;
     in_transfer = 0;
@@ -377,6 +441,7 @@ module tb_wci_ctl;
         value[11]  = tree_status.image_error;
         value[12]  = fft_status.overflow;
         value[13]  = link_status.telemetry_failure;
+        value[14]  = bil_status.locked;
       end
       'h10: value = 32'(irq_m);
       'h14: value = 32'(irq_enable_m);
@@ -386,6 +451,16 @@ module tb_wci_ctl;
       'h28: value = 32'(link_status.fault);
       'h2C: value = 32'(link_status.compliance);
       'h30: value = {15'd0, link_status.telemetry_failure, 16'(telemetry_m)};
+      'h34: value = {{14{bil_status.phase_error[17]}}, bil_status.phase_error};
+      'h38: value = {{14{bil_status.freq[17]}}, bil_status.freq};
+      'h3C: value = 32'(discard_m);
+      'h40: begin
+        value[7:0]   = bil_status.peer.slot;
+        value[13:8]  = bil_status.peer.hop;
+        value[16]    = bil_status.peer.role;
+        value[27:24] = bil_status.peer.status;
+        value[31]    = bil_status.peer.valid;
+      end
       default: value = '0;
     endcase
     return value;
@@ -393,6 +468,7 @@ module tb_wci_ctl;
 
   logic [(WordCount-1)*32-1:0] unit_cfg;
   assign unit_cfg = {
+    bil_cfg,
     link_cfg,
     stim_cfg,
     map_cfg,
@@ -412,10 +488,13 @@ module tb_wci_ctl;
       `CHECK(!pready, "pready high in reset");
       `CHECK(pdm_clk && tdm_bclk && tdm_fsync, "interface clocks not held high in reset");
       `CHECK(!bt_bit.valid, "back-telemetry bit in reset");
+      `CHECK(!bin_bit.valid, "radio bit in reset");
+      `CHECK(timebase == '0, "timebase not at zero in reset");
       for (int u = 0; u < UNIT_COUNT; u++) `CHECK(!cfg_req[u].valid, "table request in reset");
     end else begin : cycle
-      automatic int c = int'(t % 4000);
-      automatic int period = int'(t / 4000);
+      automatic int c = c_m;
+      automatic int period = period_m;
+      automatic int expected_coarse = 0;
       automatic bit boundary = 0;
       automatic bit frame_start = 0;
       automatic bit slot;
@@ -435,10 +514,13 @@ module tb_wci_ctl;
         if (frame_start) frame_id_m++;
         framed_m = frame_start;
         boundary_period = period;
-        next_boundary = period + int'(committed_m[0][5:0]);
+        next_boundary = period + int'(committed_m[0][5:0]) + coarse_extra_m;
+        if (coarse_extra_m != 0) coarse_period_m = next_boundary;
+        coarse_extra_m = 0;
       end
       slot = (c == 2912) && (period == boundary_period);
       slot_frame = slot && framed_m;
+      if (slot && period == coarse_period_m) expected_coarse = coarse_m;
 
       `CHECK(pdm_clk == ((c % 50) < 25), $sformatf("pdm_clk_o at c=%0d", c));
       `CHECK(tdm_bclk == ((c % 125) < 63), $sformatf("tdm_bclk_o at c=%0d", c));
@@ -456,6 +538,54 @@ module tb_wci_ctl;
       `CHECK(tick.asleep == asleep_m, $sformatf("tick.asleep at t=%0d", t));
       `CHECK(tick.hop == committed_m[0][5:0], $sformatf("tick.hop at t=%0d", t));
       `CHECK(tick.frame_id == frame_id_m, $sformatf("tick.frame_id at t=%0d", t));
+      `CHECK(timebase.cycle == 12'(c), $sformatf(
+             "timebase.cycle %0d, expected %0d at t=%0d", timebase.cycle, c, t));
+      `CHECK(int'(timebase.coarse) == expected_coarse, $sformatf(
+             "timebase.coarse %0d, expected %0d at t=%0d", timebase.coarse, expected_coarse, t));
+
+      // every sample period has 80 pdm, 32 tdm_bit and 125 link_bit strobes
+      if (tick.sample) begin
+        if (period_counted) begin
+          `CHECK(period_pdm == 80 && period_tdm == 32 && period_link == 125, $sformatf(
+                 "sample period of %0d cycles with %0d pdm, %0d tdm_bit and %0d link_bit strobes",
+                 period_cycles,
+                 period_pdm,
+                 period_tdm,
+                 period_link
+                 ));
+          `CHECK(period_cycles >= 3999 && period_cycles <= 4001, $sformatf(
+                 "sample period of %0d cycles", period_cycles));
+          if (period_cycles == 4001) periods_long++;
+          if (period_cycles == 3999) periods_short++;
+          period_lengths.push_back(period_cycles);
+        end
+        period_counted = 1;
+        period_cycles = 0;
+        period_pdm = 0;
+        period_tdm = 0;
+        period_link = 0;
+      end
+      period_cycles++;
+      period_pdm += int'(tick.pdm);
+      period_tdm += int'(tick.tdm_bit);
+      period_link += int'(tick.link_bit);
+
+      // the slot interval is 125 link ticks for every sample of its hop and of its coarse step
+      if (tick.slot) begin
+        if (slot_counted) begin
+          slot_intervals.push_back(slot_ticks);
+          `CHECK(slot_ticks == 125 * (slot_hop + int'(timebase.coarse)), $sformatf(
+                 "slot interval of %0d ticks at hop %0d and step %0d",
+                 slot_ticks,
+                 slot_hop,
+                 timebase.coarse
+                 ));
+        end
+        slot_counted = 1;
+        slot_ticks = 0;
+        slot_hop = int'(tick.hop);
+      end
+      slot_ticks += int'(tick.link_bit);
       frame_starts_seen += int'(tick.frame_start);
       commits_seen += int'(tick.commit);
       wakes_seen += int'(tick.wake);
@@ -551,8 +681,10 @@ module tb_wci_ctl;
                   command_next.telemetry_request = pwdata[2];
                 end
               end
-              'h10: if (pstrb[0]) irq_clear = pwdata[IRQ_COUNT-1:0];
-              'h14: if (pstrb[0]) irq_enable_m = pwdata[IRQ_COUNT-1:0];
+              'h10: for (int i = 0; i < int'(IRQ_COUNT); i++) if (pstrb[i/8]) irq_clear[i] = pwdata[i];
+              'h14: begin
+                for (int i = 0; i < int'(IRQ_COUNT); i++) if (pstrb[i/8]) irq_enable_m[i] = pwdata[i];
+              end
               'h18: begin
                 if (pstrb[0]) begin
                   command_next.clear_image_error = pwdata[0];
@@ -602,11 +734,52 @@ module tb_wci_ctl;
       events[IRQ_FAULT] = link_status.fault_event;
       events[IRQ_DROP] = link_status.drop_event;
       events[IRQ_OVERFLOW] = fft_status.overflow_event;
+      events[IRQ_BIL_CONFLICT] = bil_status.conflict_event;
+      events[IRQ_BIL_MISMATCH] = bil_status.mismatch_event;
+      events[IRQ_BIL_LOCK] = bil_status.lock_event;
+      events[IRQ_BIL_UNLOCK] = bil_status.unlock_event;
       irq_m = (irq_m & ~irq_clear) | events;
       irq_expected = |(irq_m & irq_enable_m);
       if (link_status.drop_event && drop_m < 65535) drop_m++;
       if (link_status.telemetry_event) telemetry_m = (telemetry_m + 1) % 65536;
       if (frame_start) frame_count_m++;
+      if (bil_status.discard_event && discard_m < 65535) discard_m++;
+
+      // coarse step: k sample periods before the first boundary not yet decided, which is the
+      // boundary after next from c = 511 of a boundary period on
+      if (steer.coarse && steer.samples != 0 && coarse_m == 0) begin
+        coarse_m = int'(steer.samples);
+        if (period == next_boundary && c == 511) begin
+          coarse_extra_m = coarse_m;
+        end else begin
+          next_boundary += coarse_m;
+          coarse_period_m = next_boundary;
+        end
+      end else if (expected_coarse != 0) begin
+        coarse_m = 0;
+        coarse_period_m = -1;
+        coarse_carried++;
+      end
+
+      // fine correction at the next c = 2001 after the request, a request while one waits is lost
+      if (c == 2000 && (fine_wait_m ? !fine_lengthen_m : steer.fine && !steer.lengthen)) begin
+        fine_wait_m = 0;
+        fine_applied++;
+        c_m = 2002;
+        repeated_m = 0;
+      end else if (c == 2001 && !repeated_m && fine_wait_m && fine_lengthen_m) begin
+        fine_wait_m = 0;
+        fine_applied++;
+        repeated_m = 1;
+      end else begin
+        if (steer.fine && !fine_wait_m) begin
+          fine_wait_m = 1;
+          fine_lengthen_m = steer.lengthen;
+        end
+        repeated_m = 0;
+        c_m = (c == 3999) ? 0 : c + 1;
+        if (c_m == 0) period_m++;
+      end
       t++;
     end
   end
@@ -672,13 +845,95 @@ module tb_wci_ctl;
     `CHECK(rdata == 0, "prdata not zero with pslverr");
   endtask
 
+  task automatic wait_position(int period, int cycle);
+    while (!(period_m == period && c_m == cycle)) next_cycle();
+  endtask
+
+  // the next boundary period whose position at the offset is still to come, with no step waiting
+  function automatic int future_boundary(int samples_after, int cycle);
+    int boundary_at = next_boundary;
+    while (boundary_at + samples_after < period_m ||
+           (boundary_at + samples_after == period_m && cycle <= c_m)) begin
+      boundary_at += int'(tick.hop);
+    end
+    return boundary_at;
+  endfunction
+
+  task automatic pulse_steer(wci_steer_t request);
+    steer = request;
+    next_cycle();
+    steer = '0;
+  endtask
+
+  function automatic wci_steer_t fine_request(bit lengthen);
+    wci_steer_t request = '0;
+    request.fine = 1;
+    request.lengthen = lengthen;
+    return request;
+  endfunction
+
+  function automatic wci_steer_t coarse_request(int samples);
+    wci_steer_t request = '0;
+    request.coarse = 1;
+    request.samples = 6'(samples);
+    return request;
+  endfunction
+
+  // one fine request at a cycle of the next full sample period, then the lengths of that period and
+  // of the one after it
+  task automatic fine_case(int cycle, bit lengthen, int expected_first, int expected_second,
+                           string name);
+    int first_period = period_m + 1;
+    int lengths_before;
+    wait_position(first_period, cycle);
+    pulse_steer(fine_request(lengthen));
+    lengths_before = period_lengths.size();
+    wait_position(first_period + 2, 1);
+    `CHECK(period_lengths.size() == lengths_before + 2, {name, ": sample periods not seen"});
+    if (period_lengths.size() == lengths_before + 2) begin
+      `CHECK(period_lengths[lengths_before] == expected_first && period_lengths[lengths_before+1] ==
+             expected_second, $sformatf(
+             "%s: sample periods of %0d and %0d cycles, expected %0d and %0d",
+             name,
+             period_lengths[lengths_before],
+             period_lengths[lengths_before+1],
+             expected_first,
+             expected_second
+             ));
+    end
+  endtask
+
+  // one coarse request at a position relative to the next boundary, then the slot intervals from
+  // the slot of that boundary on
+  task automatic coarse_case(int samples_after, int cycle, int k, int expected_first,
+                             int expected_second, string name);
+    int boundary_at;
+    int intervals_before;
+    int carried_before = coarse_carried;
+    boundary_at = future_boundary(samples_after, cycle);
+    wait_position(boundary_at + samples_after, cycle);
+    pulse_steer(coarse_request(k));
+    intervals_before = slot_intervals.size();
+    while (slot_intervals.size() < intervals_before + 2) next_cycle();
+    `CHECK(slot_intervals[intervals_before] == expected_first && slot_intervals[intervals_before+1] ==
+           expected_second, $sformatf(
+           "%s: slot intervals of %0d and %0d ticks, expected %0d and %0d",
+           name,
+           slot_intervals[intervals_before],
+           slot_intervals[intervals_before+1],
+           expected_first,
+           expected_second
+           ));
+    `CHECK(coarse_carried == carried_before + 1, {name, ": no slot carried the step"});
+  endtask
+
   task automatic wait_cycle(longint target);
     while (t < target) next_cycle();
     `CHECK(t == target, "missed the target cycle");
   endtask
 
   function automatic longint next_boundary_cycle();
-    return longint'(next_boundary) * 4000 + 512;
+    return t + longint'(next_boundary - period_m) * 4000 + 512 - c_m;
   endfunction
 
   // wake samples from a fake front end at c = 300
@@ -693,7 +948,7 @@ module tb_wci_ctl;
   always @(posedge clk) begin
     #1;
     wake.valid <= 1'b0;
-    if (rst_n && wake_mode != WAKE_NONE && (t % 4000) == 300) begin
+    if (rst_n && wake_mode != WAKE_NONE && c_m == 300) begin
       wake.valid <= 1'b1;
       wake.above <= wake_mode == WAKE_LOUD || (wake_mode == WAKE_RANDOM && $urandom_range(3) == 0);
     end
@@ -701,9 +956,15 @@ module tb_wci_ctl;
 
   // unit status and events
   bit random_events = 0;
+  bit random_steer = 0;
   always @(posedge clk) begin
     #1;
     unit_busy <= UNIT_COUNT'($urandom);
+    if (random_steer) begin
+      steer = '0;
+      if ($urandom_range(4999) == 0) steer = fine_request(1'($urandom));
+      else if ($urandom_range(39999) == 0) steer = coarse_request($urandom_range(1, 62));
+    end
     for (int i = 0; i < int'(IRQ_COUNT); i++) begin
       random_events_q[i] <= random_events && $urandom_range(99) == 0;
     end
@@ -721,6 +982,10 @@ module tb_wci_ctl;
     link_levels.telemetry_failure = 1'($urandom);
     link_levels.fault = electrode_mask_t'($urandom);
     link_levels.compliance = electrode_mask_t'($urandom);
+    bil_levels.locked = 1'($urandom);
+    bil_levels.phase_error = 18'($urandom);
+    bil_levels.freq = 18'($urandom);
+    bil_levels.peer = wci_bil_peer_t'($urandom);
   endtask
 
   function automatic logic [15:0] block_addr(int block, int word);
@@ -756,6 +1021,35 @@ module tb_wci_ctl;
     #(half_period);
   endtask
 
+  // binaural radio, with the same timing as back telemetry
+  bit bin_sent[$];
+  bit bin_received[$];
+  longint bin_rise_cycle[$];
+
+  always @(negedge clk) begin
+    if (rst_n && bin_bit.valid) begin
+      bin_received.push_back(bin_bit.data);
+      if (bin_rise_cycle.size() != 0) begin
+        automatic longint latency_cycles = cycles - bin_rise_cycle.pop_front();
+        `CHECK(latency_cycles == 3 || latency_cycles == 4, $sformatf(
+               "radio bit after %0d edges", latency_cycles));
+      end
+    end
+  end
+
+  task automatic send_bin_bit(bit value, realtime half_period);
+    bin_data = value;
+    #(100ns + 11ns * $urandom_range(3));
+    bin_strobe = 1;
+    bin_sent.push_back(value);
+    bin_rise_cycle.push_back(cycles);
+    #(100ns + 5ns * $urandom_range(3));
+    bin_data = 1'($urandom);
+    #(half_period);
+    bin_strobe = 0;
+    #(half_period);
+  endtask
+
   logic [31:0] value;
   int seed;
 
@@ -786,7 +1080,7 @@ module tb_wci_ctl;
 
     // reset values of every register
     randomize_status();
-    for (int a = 0; a <= 'h30; a += 4) read32(16'(a), value);
+    for (int a = 0; a <= 'h40; a += 4) read32(16'(a), value);
     read32(ADDR_BUILD, value);
     `CHECK(value == (BUILD_SMALL ? BuildSmall : BuildLarge), "BUILD");
     read32(block_addr(BLOCK_CTL, 0), value);
@@ -804,13 +1098,34 @@ module tb_wci_ctl;
       read32(ADDR_FAULT, value);
       read32(ADDR_COMPLIANCE, value);
       read32(ADDR_TELEMETRY, value);
+      read32(ADDR_BIL_PHASE, value);
+      read32(ADDR_BIL_FREQ, value);
+      read32(ADDR_BIL_PEER, value);
     end
 
+    // bilateral status fields and their sign extension
+    bil_levels.locked = 1;
+    bil_levels.phase_error = -18'sd3;
+    bil_levels.freq = 18'sh20000;
+    bil_levels.peer = '{valid: 1, role: 1, hop: 6'd32, slot: 8'hA5, status: 4'b1001};
+    read32(ADDR_STATUS, value);
+    `CHECK(value[14] == 1, "STATUS.BIL_LOCKED");
+    read32(ADDR_BIL_PHASE, value);
+    `CHECK(value == 32'hFFFF_FFFD, "BIL_PHASE sign extension");
+    read32(ADDR_BIL_FREQ, value);
+    `CHECK(value == 32'hFFFE_0000, "BIL_FREQ sign extension");
+    read32(ADDR_BIL_PEER, value);
+    `CHECK(value == 32'h8901_20A5, "BIL_PEER layout");
+    bil_levels.freq = 18'sh1FFFF;
+    read32(ADDR_BIL_FREQ, value);
+    `CHECK(value == 32'h0001_FFFF, "BIL_FREQ positive");
+    randomize_status();
+
     // error responses
-    expect_error(0, 16'h0034);
+    expect_error(0, 16'h0044);
     expect_error(0, 16'h00FC);
     expect_error(1, 16'h0040);
-    expect_error(0, 16'h0280);
+    expect_error(0, 16'h02A0);
     expect_error(0, 16'h0FFC);
     expect_error(1, block_addr(BLOCK_CTL, 1));
     expect_error(0, block_addr(BLOCK_FFT, 1));
@@ -820,8 +1135,8 @@ module tb_wci_ctl;
     expect_error(1, 16'h7004);
     expect_error(0, 16'hC000);
     expect_error(1, 16'hF0F0);
-    for (int a = 0; a <= 'h30; a += 4) begin
-      if (a inside {'h00, 'h04, 'h0C, 'h1C, 'h20, 'h24, 'h28, 'h2C, 'h30}) begin
+    for (int a = 0; a <= 'h40; a += 4) begin
+      if (a inside {'h00, 'h04, 'h0C, 'h1C, 'h20, 'h24, 'h28, 'h2C, 'h30, 'h34, 'h38, 'h3C, 'h40}) begin
         expect_error(1, 16'(a));
         read32(16'(a), value);
       end
@@ -839,11 +1154,14 @@ module tb_wci_ctl;
       write32(block_addr(b, k), $urandom, 4'($urandom));
       read32(block_addr(b, $urandom_range(BlockSizes[b] - 1)), value);
     end
-    write32(ADDR_IRQ_ENABLE, 32'h7F, 4'h0);
+    write32(ADDR_IRQ_ENABLE, 32'h7FF, 4'h0);
     read32(ADDR_IRQ_ENABLE, value);
     write32(ADDR_IRQ_ENABLE, 32'h55, 4'h1);
     read32(ADDR_IRQ_ENABLE, value);
     `CHECK(value == 32'h55, "IRQ_ENABLE write");
+    write32(ADDR_IRQ_ENABLE, 32'h0000_0500, 4'h2);
+    read32(ADDR_IRQ_ENABLE, value);
+    `CHECK(value == 32'h555, "IRQ_ENABLE second byte");
     write32(ADDR_CTRL, 32'h0000_1707, 4'h2);
     read32(ADDR_CTRL, value);
     `CHECK(value[12:8] == 5'h17 && value[0] == 0, "CTRL electrode alone");
@@ -961,9 +1279,9 @@ module tb_wci_ctl;
     wait_cycle(t + 24 * 4000);
 
     // clear and event in the same cycle
-    write32(ADDR_IRQ_ENABLE, 32'h7F);
+    write32(ADDR_IRQ_ENABLE, 32'(IrqAll));
     for (int bit_index = 0; bit_index < int'(IRQ_COUNT); bit_index++) begin
-      write32(ADDR_IRQ_STATUS, 32'h7F);
+      write32(ADDR_IRQ_STATUS, 32'(IrqAll));
       next_cycle();
       directed_events[bit_index] = 1;
       next_cycle();
@@ -977,7 +1295,7 @@ module tb_wci_ctl;
       penable = 0;
       pwrite = 1;
       paddr = ADDR_IRQ_STATUS;
-      pwdata = 32'h7F;
+      pwdata = 32'(IrqAll);
       pstrb = 4'hF;
       next_cycle();
       penable = 1;
@@ -994,6 +1312,18 @@ module tb_wci_ctl;
       read32(ADDR_IRQ_STATUS, value);
       `CHECK(value == 0 && !irq, "W1C did not clear");
     end
+
+    // a clear with the strobe of the other byte has no effect
+    directed_events[IRQ_BIL_UNLOCK] = 1;
+    directed_events[IRQ_DROP] = 1;
+    next_cycle();
+    directed_events = '0;
+    write32(ADDR_IRQ_STATUS, 32'(IrqAll), 4'h1);
+    read32(ADDR_IRQ_STATUS, value);
+    `CHECK(value == 32'(1 << IRQ_BIL_UNLOCK), "IRQ_STATUS clear of byte 0 reached byte 1");
+    write32(ADDR_IRQ_STATUS, 32'(IrqAll), 4'h2);
+    read32(ADDR_IRQ_STATUS, value);
+    `CHECK(value == 0, "IRQ_STATUS clear of byte 1");
     random_events = 1;
     repeat (100) begin
       write32(ADDR_IRQ_ENABLE, $urandom, 4'($urandom));
@@ -1005,13 +1335,14 @@ module tb_wci_ctl;
     end
     random_events = 0;
 
-    // random traffic over the whole map while the path sleeps and wakes
+    // random traffic over the whole map while the path sleeps and wakes, with corrections
     random_events = 1;
+    random_steer = 1;
     wake_mode = WAKE_RANDOM;
     repeat (300) begin
       automatic logic [15:0] addr;
       automatic int choice = $urandom_range(9);
-      if (choice < 4) addr = 16'($urandom_range(16'h30));
+      if (choice < 4) addr = 16'($urandom_range(16'h44));
       else if (choice < 7) addr = 16'h100 + 16'($urandom_range(16'h1A0));
       else addr = 16'($urandom);
       if (addr == ADDR_CTRL && $urandom_range(1) == 0) addr = block_addr(BLOCK_CTL, 0);
@@ -1027,6 +1358,9 @@ module tb_wci_ctl;
       repeat ($urandom_range(2000)) next_cycle();
     end
     random_events = 0;
+    random_steer = 0;
+    repeat (2) next_cycle();
+    while (coarse_m != 0 || fine_wait_m) next_cycle();
     wake_mode = WAKE_LOUD;
 
     // drop counter saturates
@@ -1036,19 +1370,132 @@ module tb_wci_ctl;
     read32(ADDR_DROP_COUNT, value);
     `CHECK(value == 32'hFFFF, $sformatf("DROP_COUNT %h does not saturate", value));
 
+    // discarded bursts, counted and saturating
+    read32(ADDR_BIL_DISCARD, value);
+    `CHECK(value == 0, "BIL_DISCARD before any discard");
+    repeat (5) begin
+      discard_event = 1;
+      next_cycle();
+      discard_event = 0;
+      next_cycle();
+    end
+    read32(ADDR_BIL_DISCARD, value);
+    `CHECK(value == 5, $sformatf("BIL_DISCARD %0d after 5 discards", value));
+    discard_event = 1;
+    repeat (65600) next_cycle();
+    discard_event = 0;
+    read32(ADDR_BIL_DISCARD, value);
+    `CHECK(value == 32'hFFFF, $sformatf("BIL_DISCARD %h does not saturate", value));
+
     // commands
     repeat (50) begin
       write32(ADDR_CTRL, $urandom & 32'h0000_1F06, 4'($urandom));
       write32(ADDR_CLEAR, $urandom, 4'($urandom));
     end
 
+    // corrections at hop 4, with sleep off so that no wake sample is needed
+    write32(block_addr(BLOCK_CTL, 0), {16'd0, 10'd0, 6'd4});
+    write32(ADDR_CTRL, 32'h1);
+    wait_cycle(next_boundary_cycle() + 1);
+    wait_cycle(next_boundary_cycle() + 1);
+
+    // fine: lengthening and shortening by one cycle, requests at c = 2000 and 2001 and while waiting
+    fine_case(100, 1, 4001, 4000, "lengthening");
+    fine_case(100, 0, 3999, 4000, "shortening");
+    fine_case(2000, 0, 3999, 4000, "shortening requested at c = 2000");
+    fine_case(2000, 1, 4001, 4000, "lengthening requested at c = 2000");
+    fine_case(2001, 0, 4000, 3999, "shortening requested at c = 2001");
+    fine_case(2001, 1, 4000, 4001, "lengthening requested at c = 2001");
+    fine_case(3999, 1, 4000, 4001, "lengthening requested at c = 3999");
+    begin
+      automatic int first_period = period_m + 1;
+      automatic int lengths_before;
+      wait_position(first_period, 300);
+      pulse_steer(fine_request(1));
+      wait_position(first_period, 600);
+      pulse_steer(fine_request(0));
+      wait_position(first_period, 2001);
+      pulse_steer(fine_request(1));
+      `CHECK(c_m == 2001, "lengthening did not repeat c = 2001");
+      pulse_steer(fine_request(0));
+      lengths_before = period_lengths.size();
+      wait_position(first_period + 2, 1);
+      `CHECK(period_lengths[lengths_before] == 4001 && period_lengths[lengths_before+1] == 3999,
+             $sformatf("request while waiting: sample periods of %0d and %0d cycles",
+                       period_lengths[lengths_before], period_lengths[lengths_before+1]));
+    end
+    `CHECK(periods_long >= 5 && periods_short >= 5, "sample periods of 4,001 and 3,999 cycles");
+
+    // coarse: the interval of a request before its boundary, the next one from c = 511 on
+    coarse_case(-2, 1000, 3, 125 * (4 + 3), 125 * 4, "step before the boundary period");
+    coarse_case(0, 510, 2, 125 * (4 + 2), 125 * 4, "step in the cycle before c = 511");
+    coarse_case(0, 511, 2, 125 * 4, 125 * (4 + 2), "step at c = 511");
+    coarse_case(0, 1500, 1, 125 * 4, 125 * (4 + 1), "step between boundary and slot");
+    coarse_case(0, 2912, 3, 125 * (4 + 3), 125 * 4, "step in the slot cycle");
+    coarse_case(0, 3999, 3, 125 * (4 + 3), 125 * 4, "step at the end of the boundary period");
+    begin
+      automatic int boundary_at = future_boundary(-1, 100);
+      automatic int intervals_before;
+      wait_position(boundary_at - 1, 100);
+      pulse_steer(coarse_request(2));
+      wait_position(boundary_at + 1, 100);
+      pulse_steer(coarse_request(5));
+      intervals_before = slot_intervals.size();
+      while (slot_intervals.size() < intervals_before + 2) next_cycle();
+      `CHECK(slot_intervals[intervals_before] == 125 * (4 + 2) &&
+             slot_intervals[intervals_before+1] == 125 * 4,
+             "a step while one is in progress was taken");
+    end
+    `CHECK(coarse_carried >= 6, "coarse steps carried by their slots");
+
+    // a hop change and both corrections at once
+    write32(block_addr(BLOCK_CTL, 0), {16'd0, 10'd0, 6'd9});
+    write32(ADDR_CTRL, 32'h1);
+    begin
+      automatic int boundary_at = next_boundary;
+      automatic int intervals_before;
+      wait_position(boundary_at, 400);
+      pulse_steer(fine_request(0));
+      wait_position(boundary_at, 1800);
+      steer = coarse_request(7);
+      steer.fine = 1;
+      steer.lengthen = 1;
+      next_cycle();
+      steer = '0;
+      intervals_before = slot_intervals.size();
+      while (slot_intervals.size() < intervals_before + 2) next_cycle();
+      `CHECK(slot_intervals[intervals_before] == 125 * 4 && slot_intervals[intervals_before+1] ==
+             125 * (9 + 7), "coarse step across a hop change");
+    end
+
+    // random corrections
+    repeat (40) begin
+      repeat ($urandom_range(20000)) next_cycle();
+      if ($urandom_range(1) == 0) pulse_steer(fine_request(1'($urandom)));
+      else pulse_steer(coarse_request($urandom_range(1, 62)));
+    end
+    while (coarse_m != 0) next_cycle();
+    $display("corrections: %0d fine, %0d coarse carried, %0d long and %0d short periods",
+             fine_applied, coarse_carried, periods_long, periods_short);
+
     // back telemetry
     wait_cycle(t + 10);
     bt_received.delete();
     bt_sent.delete();
     bt_rise_cycle.delete();
-    repeat (64) send_bt_bit(1'($urandom), 100ns + 1ns * $urandom_range(80));
+    bin_received.delete();
+    bin_sent.delete();
+    bin_rise_cycle.delete();
+    fork
+      repeat (64) send_bt_bit(1'($urandom), 100ns + 1ns * $urandom_range(80));
+      repeat (80) send_bin_bit(1'($urandom), 100ns + 1ns * $urandom_range(60));
+    join
     #200ns;
+    `CHECK(bin_received.size() == bin_sent.size(), $sformatf(
+           "%0d radio bits, sent %0d", bin_received.size(), bin_sent.size()));
+    foreach (bin_sent[i]) begin
+      if (i < bin_received.size()) `CHECK(bin_received[i] == bin_sent[i], "radio bit value");
+    end
     `CHECK(bt_received.size() == bt_sent.size(), $sformatf(
            "%0d back-telemetry bits, sent %0d", bt_received.size(), bt_sent.size()));
     foreach (bt_sent[i]) begin
@@ -1058,14 +1505,18 @@ module tb_wci_ctl;
     // strobe high at reset release gives no bit
     next_cycle();
     bt_strobe = 1;
+    bin_strobe = 1;
     rst_n = 0;
     repeat (3) next_cycle();
     bt_received.delete();
+    bin_received.delete();
     rst_n = 1;
     repeat (20) next_cycle();
     bt_strobe = 0;
+    bin_strobe = 0;
     repeat (20) next_cycle();
     `CHECK(bt_received.size() == 0, "bit from a strobe high at reset release");
+    `CHECK(bin_received.size() == 0, "radio bit from a strobe high at reset release");
 
     // reset while a slow table read waits, access phase held through reset
     next_cycle();
