@@ -37,11 +37,30 @@ def package_checks(build):
         checks.append(("WCI_%s" % name, int(value, 16)))
     block_id = re.search(r"BLOCK_ID = 32'h([0-9A-Fa-f_]+);", pkg).group(1)
     checks.append(("WCI_ID_VALUE", int(block_id.replace("_", ""), 16)))
-    for name, value in re.findall(r"IRQ_(\w+)\s*= 3'd(\d+)", pkg):
+    for name, value in re.findall(r"IRQ_(\w+)\s*= \d+'d(\d+)", pkg):
         checks.append(("WCI_IRQ_%s" % name, 1 << int(value)))
     for key in ("CHANNEL_COUNT", "ELECTRODE_COUNT", "TREE_COUNT", "TREE_NODES", "STRATEGY_COUNT"):
         checks.append(("WCI_" + key, constants[key]))
     return checks
+
+
+class LayoutBlock(wci_regs.RegBlock):
+    """A register block read for its field layout only, the header has no reset values."""
+
+    def _parse_reset(self, text, constants):
+        return 0
+
+
+def register_blocks(build):
+    """Every block of wci_block_e in package order, also those the model does not list yet."""
+    pkg = open(os.path.join(ROOT, "rtl", "pkg", "wci_pkg.sv")).read()
+    enum = re.search(r"typedef enum[^{]*\{(.*?)\}\s*wci_block_e;", pkg, re.S).group(1)
+    names = [name.lower() for name in re.findall(r"BLOCK_(\w+)\s*=", enum)]
+    missing = [name for name in names if name not in wci_regs.BLOCKS]
+    if names[: len(wci_regs.BLOCKS)] != wci_regs.BLOCKS:
+        raise ValueError("block order of the model differs from wci_block_e")
+    wci_regs.BLOCKS.extend(missing)
+    return [LayoutBlock(name, build) for name in names]
 
 
 def main():
@@ -54,7 +73,7 @@ def main():
     for build in ("large", "small"):
         checks = package_checks(build)
         arrays = []
-        for block in wci_regs.blocks(build).values():
+        for block in register_blocks(build):
             prefix = "WCI_%s_" % block.name.upper()
             checks.append((prefix + "BASE", block.address(0)))
             checks.append((prefix + "WORDS", block.words))
