@@ -121,6 +121,22 @@ Ports
      - in
      - 1
      - Back-telemetry data, sampled at the rising edge of ``bt_strobe_i``
+   * - ``bin_tx_o``
+     - out
+     - 1
+     - Message bits to the binaural radio, one bit per link tick, 0 when idle
+   * - ``bin_active_o``
+     - out
+     - 1
+     - High during every bit of a message to the radio
+   * - ``bin_strobe_i``
+     - in
+     - 1
+     - Bit strobe from the binaural radio, asynchronous
+   * - ``bin_data_i``
+     - in
+     - 1
+     - Received radio bit, sampled at the rising edge of ``bin_strobe_i``
    * - ``irq_o``
      - out
      - 1

@@ -10,7 +10,7 @@ The address space holds the live registers, one register block per unit and the 
    * - Address
      - Content
      - Wait states
-   * - 0x0000 to 0x0033
+   * - 0x0000 to 0x0043
      - Live registers
      - none
    * - 0x0100 + 0x20 b + 4 k
@@ -127,10 +127,30 @@ Live registers
      - RO
      - 0
      - Telemetry results
+   * - 0x34
+     - BIL_PHASE
+     - RO
+     - 0
+     - Phase error of the last steering message from wci_bil, in cycles
+   * - 0x38
+     - BIL_FREQ
+     - RO
+     - 0
+     - Frequency word of wci_bil, in 2^-16 cycles per sample
+   * - 0x3C
+     - BIL_DISCARD
+     - RO
+     - 0
+     - Discarded radio bursts
+   * - 0x40
+     - BIL_PEER
+     - RO
+     - 0
+     - Last valid message of the other processor
 
 Bits not listed in the field tables read as zero and ignore writes. The registers SEQUENCE, FAULT,
-COMPLIANCE and the unit status bits of STATUS and CTRL show the unit outputs in the decode cycle. Their
-values after reset are those of the units.
+COMPLIANCE, BIL_PHASE, BIL_FREQ and BIL_PEER and the unit status bits of STATUS and CTRL show the unit
+outputs in the decode cycle. Their values after reset are those of the units.
 
 BUILD
 ~~~~~
@@ -251,6 +271,9 @@ STATUS
    * - 13
      - TELEMETRY_FAILURE
      - ``link_status_i.telemetry_failure``
+   * - 14
+     - BIL_LOCKED
+     - ``bil_status_i.locked``
 
 IRQ_STATUS and IRQ_ENABLE
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -286,6 +309,18 @@ pulse and stays set until the host writes a one to it. ``irq_o`` is a flop that 
    * - 6
      - OVERFLOW
      - ``fft_status_i.overflow_event``
+   * - 7
+     - BIL_CONFLICT
+     - ``bil_status_i.conflict_event``
+   * - 8
+     - BIL_MISMATCH
+     - ``bil_status_i.mismatch_event``
+   * - 9
+     - BIL_LOCK
+     - ``bil_status_i.lock_event``
+   * - 10
+     - BIL_UNLOCK
+     - ``bil_status_i.unlock_event``
 
 CLEAR
 ~~~~~
@@ -342,9 +377,50 @@ Counters
    * - TELEMETRY
      - 16
      - ``link_status_i.telemetry_failure``
+   * - BIL_DISCARD
+     - 15:0
+     - ``bil_status_i.discard_event`` pulses, saturating at 0xFFFF
 
 A counter is incremented at the edge that ends the cycle of its event, so a read decoded in the cycle after
 the event already shows it. The counters are cleared only by reset.
+
+Bilateral synchronization
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+BIL_PHASE holds ``bil_status_i.phase_error`` and BIL_FREQ holds ``bil_status_i.freq``. Both are 18-bit
+two's complement values, sign-extended to 32 bits. BIL_PEER holds the peer record
+``bil_status_i.peer``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Content
+   * - 7:0
+     - SLOT
+     - Slot count of the message
+   * - 13:8
+     - HOP
+     - Hop of the sender in samples, the message field plus one
+   * - 16
+     - FOLLOWER
+     - Role of the sender, 0 leader, 1 follower
+   * - 24
+     - ASLEEP
+     - Status bit asleep of the message
+   * - 25
+     - STIMULATING
+     - Status bit stimulating of the message
+   * - 26
+     - LOCKOUT
+     - Status bit lockout of the message
+   * - 27
+     - LOCKED
+     - Status bit locked of the message
+   * - 31
+     - VALID
+     - A valid message was received since reset or since the last commit that changed the role
 
 Register blocks
 ---------------
@@ -407,6 +483,10 @@ block are given in the unit's section, and the CTL block below.
    * - 11
      - LINK
      - 0x0260
+     - 3
+   * - 12
+     - BIL
+     - 0x0280
      - 3
 
 Each word has a shadow copy and a committed copy, both reset to the block's reset value. The host writes
@@ -504,10 +584,11 @@ registered and low in reset.
 Clock enables
 -------------
 
-``clk_enable_o[u]`` is high in every cycle in which ``unit_busy_i[u]`` or the valid of ``cfg_req_o[u]`` is
-high. It is combinational, because the clock gate latches it while the clock is low. The gates of the
-shadow and committed words are open while the synchronized reset is asserted, so that a simulation that
-starts with the reset already asserted, without a reset edge, still resets these flops.
+``clk_enable_o[u]`` is high in every cycle in which ``unit_busy_i[u]`` or the valid of ``cfg_req_o[u]``
+is high. It is combinational, because the clock gate latches it while the clock is low. wci_bil has no
+table, so its clock follows its ``busy_o`` alone. The gates of the shadow and committed words are open
+while the synchronized reset is asserted, so that a simulation that starts with the reset already
+asserted, without a reset edge, still resets these flops.
 
 Requests that meet
 ------------------
@@ -528,3 +609,5 @@ Requests that meet
      - The read returns the value before the event
    * - Drop event with DROP_COUNT at 0xFFFF
      - DROP_COUNT stays at 0xFFFF
+   * - Discard event with BIL_DISCARD at 0xFFFF
+     - BIL_DISCARD stays at 0xFFFF

@@ -4,9 +4,10 @@ Timebase
 The timebase in wci_ctl runs on the ungated clock in every cycle out of reset. It counts the cycle c of
 the 4,000-cycle sample period and derives the interface clocks, the tick strobes of ``wci_tick_t`` and the
 frame boundaries from it. Cycle 0 is the first cycle in which the synchronized reset is released, which is
-the cycle that starts at the third rising edge of ``clk_i`` after ``rst_ni`` rises. Sample period n covers
-cycles 4000 n to 4000 n + 3999, and c is the cycle number modulo 4,000. Every pin and every strobe below
-is driven directly by a flop, so none of them can glitch.
+the cycle that starts at the third rising edge of ``clk_i`` after ``rst_ni`` rises. c runs from 0 to 3,999
+in every sample period and is shown as ``timebase.cycle``. Without a fine correction (see Corrections)
+sample period n covers cycles 4000 n to 4000 n + 3999. Every pin and every strobe below is driven
+directly by a flop, so none of them can glitch.
 
 Interface clocks
 ----------------
@@ -54,7 +55,7 @@ Each strobe is high for exactly one cycle at the cycle given.
    * - ``frame_start``
      - ``boundary`` while ``asleep`` is low in the same cycle
    * - ``slot``
-     - c = 2912 in a boundary period, 2,400 cycles (75 ticks) after ``boundary``
+     - c = 2912 in a boundary period, 75 link ticks after ``boundary``
    * - ``slot_frame``
      - with ``slot``, when the boundary of the same period had ``frame_start``
    * - ``commit``
@@ -74,38 +75,54 @@ Frame boundaries
 
 The boundary periods are fixed by a count of sample periods. The first boundary period after reset is
 sample period hop_0 - 1, where hop_0 is the reset hop of the CTL block (8), so the first boundary is in
-cycle 7 x 4000 + 512 = 28,512. When a boundary is in period n and ``tick.hop`` in that boundary cycle is
-h, the next boundary period is n + h. A commit takes effect in a boundary cycle, so a new hop applies
-from the boundary at which it is committed. The boundaries, slots and commits keep running while the path
+cycle 7 x 4000 + 512 = 28,512. No correction can come before it, because the role of wci_bil is off until
+a commit. When a boundary is in period n and ``tick.hop`` in that boundary cycle is h, the next boundary
+period is n + h + k, where k is the coarse step that lengthens the slot interval between the two (0
+without a step, see Corrections). A commit takes effect in a boundary cycle, so a new hop applies from the
+boundary at which it is committed. The boundaries, slots and commits keep running while the path
 is asleep. Only ``frame_start`` and ``slot_frame`` are suppressed.
 
 Corrections
 -----------
 
-wci_bil of a follower steers the timebase with two kinds of correction (``wci_steer_t``). Both keep
-the tick structure of every sample period intact, so every sample has exactly 80 ``pdm``, 32 ``tdm_bit``
-and 125 ``link_bit`` strobes and one ``sample`` strobe.
-
-A fine correction lengthens or shortens one sample period by one cycle. A request (``steer.fine`` high
-for one cycle, ``steer.lengthen`` giving the direction) is applied in the next cycle with
-c = 2001. For a lengthening the cycle number and the PDM and TDM phase counters hold for one cycle, so c
-= 2001 lasts two cycles and the sample period has 4,001 cycles. For a shortening they advance by two, so
-c = 2001 is skipped and the sample period has 3,999 cycles. Cycle 2001 carries no strobe and no pin
-edge, so no strobe is repeated or lost. The corrected sample has one PDM clock high phase of 26 or 24
-cycles, one TDM bit clock high phase of 64 or 62 cycles and one link tick interval of 33 or 31 cycles.
-A request while one is waiting is ignored, so at most one correction is applied per sample period.
-
-A coarse correction lengthens one slot interval by k whole samples (``steer.coarse`` high for one
-cycle, ``steer.samples`` = k, 1 to 62). The timebase adds k sample periods to the interval in progress,
-so its boundary and its slot come k sample periods later. A request in a boundary period between the
-boundary and its slot is held until the slot and then lengthens the next interval, so a boundary and its
-slot are always in the same period and 2,400 cycles apart. A request while a coarse step is waiting or
-in progress is ignored. The slot that ends the lengthened interval has ``timebase.coarse`` = k in its
-cycle. ``timebase.coarse`` is zero in every other cycle. The analysis frame that starts at the delayed
-boundary covers hop + k new samples.
-
-``timebase.cycle`` is c in every cycle. The leader and a unit with the role off never request a
+wci_bil of a follower steers the timebase through ``steer_i`` (``wci_steer_t``) with two kinds of
+correction. Both keep the tick structure of every sample period, so every sample period has exactly 80
+``pdm``, 32 ``tdm_bit`` and 125 ``link_bit`` strobes and one ``sample`` strobe, and every slot interval
+has 125 link ticks for each of its sample periods. The leader and a unit with the role off never request a
 correction, so their timebase is unchanged.
+
+A fine correction lengthens or shortens one sample period by one cycle at c = 2001, a cycle with no strobe
+and no pin edge. A request is ``steer.fine`` high for one cycle, with ``steer.lengthen`` high for a
+lengthening. It is applied at the first c = 2001 after the request cycle:
+
+* A lengthening holds the cycle number and the PDM and TDM phase counters for one cycle, so c = 2001
+  lasts two cycles and the sample period has 4,001 cycles.
+* A shortening advances them by two, so c = 2000 is followed by c = 2002 and the sample period has 3,999
+  cycles.
+
+A request in the cycle with c = 2000 is therefore applied in the same sample period, and a request with
+c = 2001 in the next. A request is ignored while another one waits, up to and including the cycle in which
+the waiting one is applied, so at most one fine correction is applied per sample period. In the corrected
+sample one PDM clock high phase lasts 26 or 24 cycles, one TDM bit clock high phase 64 or 62 cycles and
+one link tick 33 or 31 cycles. No strobe is repeated or lost.
+
+A coarse correction lengthens one slot interval by k whole sample periods. A request is ``steer.coarse``
+high for one cycle with ``steer.samples`` = k (1 to 62). A request with k = 0, and a request while a
+coarse step waits or is in progress, is ignored. The timebase adds the k sample periods before the first
+boundary that is not yet decided, and a boundary is decided in the cycle before it (c = 511 of its
+period). This gives three cases:
+
+* A request before c = 511 of a boundary period delays the next boundary and its slot by k sample
+  periods, so the interval in progress ends k samples later.
+* A request from c = 511 of a boundary period up to its slot waits, so the interval that ends at that
+  slot is unchanged and the next one is lengthened.
+* A request in the slot cycle or later in that sample period lengthens the interval that starts at the
+  slot.
+
+A boundary and its slot are therefore always in the same sample period, 75 link ticks apart. The step is
+in progress until the slot that ends the lengthened interval, and that slot has ``timebase.coarse`` = k in
+its cycle. ``timebase.coarse`` is zero in every other cycle. The analysis frame that starts at the delayed
+boundary covers hop + k new samples.
 
 Sleep and wake
 --------------
@@ -151,12 +168,17 @@ was first sampled high. The PHY must meet these conditions:
 The strobe synchronizer resets to high, so a strobe that is already high when reset ends produces no bit.
 The first bit after reset needs a rising edge that follows at least 100 ns of strobe low.
 
+``bin_strobe_i`` and ``bin_data_i`` of the binaural radio pass through a second synchronizer of the same
+kind, which gives ``bin_bit_o`` to wci_bil with the same timing, the same conditions on the radio and the
+same reset behaviour.
+
 Reset
 -----
 
 While the synchronized reset is low the timebase is held at c = 0. ``pdm_clk_o``, ``tdm_bclk_o`` and
 ``tdm_fsync_o`` are held high, ``tick.sample`` and ``tick.link_bit`` are held high, every other strobe is
-low, ``asleep`` is high, ``hop`` is 8 and ``frame_id`` is 255. The back-telemetry inputs and ``wake_i``
-are ignored, and ``pready_o`` is low, so no host transfer completes. The units that read the ticks are in
-reset at the same time. After reset the path stays asleep until the first loud sample, whatever the value
-of ``SLEEP_SAMPLES``, and the silence count starts from zero.
+low, ``asleep`` is high, ``hop`` is 8 and ``frame_id`` is 255. ``timebase.cycle`` and ``timebase.coarse``
+are 0. The back-telemetry and radio inputs, ``steer_i`` and ``wake_i`` are ignored, and ``pready_o`` is
+low, so no host transfer completes. The units that read the ticks are in reset at the same time. After
+reset the path stays asleep until the first loud sample, whatever the value of ``SLEEP_SAMPLES``, and the
+silence count starts from zero.
