@@ -54,8 +54,9 @@ module wci_ctl_timebase
   logic boundary_decided, reload;
   logic [PeriodsW-1:0] periods_added;
 
-  // fine correction: a lengthening repeats the correction cycle, a shortening skips it. A shortening
-  // requested in the cycle before is taken straight from the input so that it is not a sample late.
+  // fine correction at c = 2001
+  // A shortening requested in the cycle with c = 2000 is taken straight from the input, so that it
+  // still skips the next cycle and does not wait a sample.
   assign stall = fine_pending_q && fine_lengthen_q && cycle_q == CycleW'(CORRECTION_CYCLE);
   assign skip = (cycle_q == CycleW'(CORRECTION_CYCLE - 1)) &&
       (fine_pending_q ? !fine_lengthen_q : steer_i.fine && !steer_i.lengthen);
@@ -71,8 +72,9 @@ module wci_ctl_timebase
     end
   end
 
-  // coarse correction, added to the period count while the next boundary is still to be decided,
-  // else held for the reload at the end of the boundary period
+  // coarse correction
+  // A step goes into the period count while the next boundary is open. Once the boundary is decided
+  // the step waits for the reload at the end of the boundary period.
   assign reload = (cycle_d == '0) && (periods_left_q == '0);
   assign boundary_decided = (periods_left_q == '0) && (cycle_q >= CycleW'(BOUNDARY_PHASE - 1));
   assign coarse_accept = steer_i.coarse && steer_i.samples != '0 && coarse_q == '0;
