@@ -72,7 +72,7 @@ period, they are:
      - boundary while awake
      - Starts an analysis frame in wci_fft
    * - ``slot``
-     - boundary + 2,400 cycles
+     - boundary + 75 ticks (2,400 cycles without a fine correction)
      - Forward-link slot start
 
 The sample path has a fixed latency and delivers the conditioned sample before c = 400, so the last sample

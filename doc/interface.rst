@@ -163,8 +163,8 @@ Reset
 
 The block has one clock domain, so a reset always resets the whole block. While ``rst_ni`` is low, and
 for three clock cycles after it rises, every register is held in reset: ``pready_o`` is low so no APB
-transfer completes, ``link_data_o`` and ``link_active_o`` are low, and the TDM and back-telemetry inputs
-are ignored. After reset the analysis path is asleep, every register holds its reset value, the sequence
+transfer completes, ``link_data_o``, ``link_active_o``, ``bin_tx_o`` and ``bin_active_o`` are low, and
+the TDM, back-telemetry and binaural radio inputs are ignored. After reset the analysis path is asleep, every register holds its reset value, the sequence
 number restarts at zero and the first forward frame carries the restart flag. An APB access that starts in
 the first cycle after the synchronizer releases completes normally.
 
@@ -223,7 +223,7 @@ inversion. A keepalive frame has no records. A frame with no records is 48 bits 
 Slots and epochs
 ----------------
 
-Frames start on a fixed slot grid. A slot starts 75 ticks (2,400 cycles) after every frame boundary, and
+Frames start on a fixed slot grid. A slot starts 75 ticks (2,400 cycles, or one cycle more or less when a fine correction falls between them) after every frame boundary, and
 the first sync bit is sent in the tick that starts at the slot. Frame boundaries occur every hop samples,
 where hop is the committed value in force at the boundary (see the timebase section). For the frame sent
 in slot f at tick s_f, the window length is P_f = 125 x hop_f ticks and the epoch is e_f = s_f + P_f,

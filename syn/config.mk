@@ -26,7 +26,7 @@ export SYNTH_ARGS = -noabc
 
 # unit boundaries are kept, so that area and flops can be reported per unit. The slang
 # frontend names every module after its instance path.
-WCI_UNITS = ctl pdm fe fft env feat tree arb sel map stim link
+WCI_UNITS = ctl pdm fe fft env feat tree arb sel map stim link bil
 ifeq ($(DESIGN_NAME),wci_top)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(WCI_UNITS),wci_$(unit)$$wci_top.u_$(unit))
 endif
