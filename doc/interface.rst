@@ -223,14 +223,17 @@ inversion. A keepalive frame has no records. A frame with no records is 48 bits 
 Slots and epochs
 ----------------
 
-Frames start on a fixed slot grid. A slot starts 75 ticks (2,400 cycles, or one cycle more or less when a fine correction falls between them) after every frame boundary, and
-the first sync bit is sent in the tick that starts at the slot. Frame boundaries occur every hop samples,
-where hop is the committed value in force at the boundary (see the timebase section). For the frame sent
-in slot f at tick s_f, the window length is P_f = 125 x hop_f ticks and the epoch is e_f = s_f + P_f,
-which is the start of the next slot. Each record's pulse starts at tick e_f + offset, with offset below
-P_f. The implant therefore holds the whole frame, with its CRC checked, before any of its pulses is due,
-and the pulse timeline is continuous. When a commit changes the hop, the epoch advances by the new
-frame's P, and every rule below is applied on the absolute tick timeline.
+Frames start on a fixed slot grid. A slot starts 75 ticks after every frame boundary (2,400 cycles, or
+one cycle more or less when a fine correction falls between them), and the first sync bit is sent in the
+tick that starts at the slot. Frame boundaries occur every hop samples, where hop is the committed value
+in force at the boundary (see the timebase section). For the frame sent in slot f at tick s_f, the window
+length is P_f = 125 x hop_f ticks and the epoch is e_f = s_f + P_f, which is the start of the next slot
+unless a coarse step of a follower lengthens the interval. Each record's pulse starts at tick
+e_f + offset, with offset below P_f. The implant therefore holds the whole frame, with its CRC checked,
+before any of its pulses is due, and the pulse timeline is continuous. When a commit changes the hop, the
+epoch advances by the new frame's P. A coarse step of k samples moves the next slot and epoch by 125 k
+ticks more, which leaves a gap of 125 k ticks in the pulse timeline and never an overlap. Every rule below
+is applied on the absolute tick timeline.
 
 A pulse is a first phase of the phase width, an interphase gap, and a second phase of the same width with
 opposite polarity, so every pulse is charge-balanced. The pulses of the block obey these rules on the
