@@ -68,7 +68,9 @@ their control lines.
 
 Within each unit and class, ``shuf --random-source=<(yes 2026)`` picks the lines, and the same source
 picks one fault among all places on the line where an operator applies. A draw is therefore
-reproducible from the RTL and the table. Lines already in the table are not drawn again.
+reproducible from the RTL and the table. Lines already in the table are not drawn again. With
+``--changed-since <commit>`` only lines that ``git diff`` shows as added or changed since that commit are
+candidates, so a draw for a new feature keeps to its own lines.
 
 .. list-table::
    :header-rows: 1
@@ -121,7 +123,13 @@ in the rebuilt checker, so the run could not place the row by its text. Its line
 where the same statement moves the checker's previous pulse back at a window, as on the line it was
 drawn from.
 
-All 30 rows build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
+A fifth draw for bilateral synchronization, ``draw.py --units bil ctl stim sel --rows 16
+--changed-since 6e8d844`` (6e8d844 is the last commit of release 1.0), took 12 rows for wci_bil, 3 for
+wci_ctl and 1 for wci_stim (m34 to m49, 8 control rows). Its candidates were 241 lines of wci_bil, 62 of
+wci_ctl, 23 of wci_stim and 4 of wci_sel, so wci_sel got none. The rows were committed before any of
+them was run.
+
+All 30 rows of the first four draws build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
 clone, 26 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
 and m33 survived as known issues with their proofs passing. Its rows took 257 s of wall time with eight
 jobs on an otherwise idle machine, and the whole target with its proofs 7 minutes. The register of the effective period moved the line of m33
