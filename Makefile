@@ -82,6 +82,7 @@ TESTS :=
 -include $(wildcard dv/unit/*/test.mk)
 -include dv/tb/test.mk
 -include dv/tb/bil.mk
+-include dv/model/bil.mk
 
 .PHONY: all lint elab test $(TESTS)
 all: lint elab test
@@ -227,4 +228,4 @@ COVERAGE_RUNS := \
 .PHONY: coverage
 coverage:
 	@python3 dv/coverage/coverage.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage \
-		--tests "$(filter-out test-gates-%,$(TESTS))" $(COVERAGE_RUNS)
+		--tests "$(filter-out test-gates-% test-bil-model,$(TESTS))" $(COVERAGE_RUNS)
