@@ -1,7 +1,3 @@
-# Two processors of one build locked through the binaural radio model. Each test writes its programs,
-# scenes and radio settings with gen_bil.py, runs both sides in one simulation and is checked by the
-# bench, by the pair check on the two bil logs and by the implant models of both sides.
-
 BIL_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv/tb/wci_tb_apb.sv \
 	dv/tb/wci_tb_bt.sv dv/unit/bil/wci_bil_logger.sv dv/tb/bil/wci_tb_bil_implant.sv \
 	dv/tb/bil/wci_tb_bil_radio.sv dv/tb/bil/wci_tb_bil_side.sv dv/tb/bil/wci_tb_bil.sv \
@@ -18,7 +14,7 @@ BIL_LIST := \
 	lock-hop4:large:40 \
 	lock-hop32:large:60 \
 	hold-offset0:large:40 \
-	hold-offset:small:45 \
+	hold-offset:small:40 \
 	holdover:large:45 \
 	bit-errors:large:40 \
 	hop-one-side:large:45 \

@@ -18,7 +18,6 @@ module wci_tb_bil_side #(
   real half_period_ns = 0.0;
   bit done = 1'b0;
   longint unsigned own_cycle = 0;
-  int unsigned tick_count[string];
 
   logic pdm_clk;
   logic [MIC_COUNT-1:0] pdm_data;
@@ -159,31 +158,6 @@ module wci_tb_bil_side #(
     note($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
   endfunction
 
-  // strobes counted for wait_tick
-  always @(negedge clk) begin
-    wci_tick_t tick;
-    tick = u_dut.tick;
-    if (u_dut.rst_n === 1'b1) begin
-      if (tick.sample) count_tick("sample");
-      if (tick.boundary) count_tick("boundary");
-      if (tick.commit) count_tick("commit");
-      if (tick.slot) count_tick("slot");
-      if (tick.wake) count_tick("wake");
-    end
-  end
-
-  function automatic void count_tick(string name);
-    if (!tick_count.exists(name)) tick_count[name] = 0;
-    tick_count[name]++;
-  endfunction
-
-  task automatic wait_tick(string name, int unsigned count);
-    int unsigned target;
-    if (!tick_count.exists(name)) tick_count[name] = 0;
-    target = tick_count[name] + count;
-    while (tick_count[name] < target) @(negedge clk);
-  endtask
-
   task automatic wait_until(real at_ps);
     real now_ps = $realtime * 1000.0;
     if (at_ps > now_ps) #((at_ps - now_ps) / 1000.0);
@@ -283,10 +257,6 @@ module wci_tb_bil_side #(
         "wait_until": begin
           count = $sscanf(line, "%s %f", command, value);
           wait_until(value);
-        end
-        "wait_tick": begin
-          count = $sscanf(line, "%s %s %d", command, text, a);
-          wait_tick(text, a);
         end
         "audio": begin
           count = $sscanf(line, "%s %s", command, text);

@@ -342,7 +342,8 @@ def t_bit_errors(test):
 def t_hop_one_side(test):
     t_hold(test, 4)
     at_ps = test.leader_side.slot_ps(test.hop, 24) + 0.4 * test.frame_ps()
-    test.hop_change(test.follower, at_ps, 16)
+    # at hop 12 the two grids keep the messages apart, so each side hears the other's hop
+    test.hop_change(test.follower, at_ps, 12)
     test.expect = {"lock_within_ms": test.lock_ms, "locked_error_cycles": 32,
                    "unlocked_ok": [[int(round(at_ps)), ms(test.end_ms)]],
                    "events": {test.follower: ["mismatch", "unlock"], test.leader: ["mismatch"]},
@@ -350,6 +351,7 @@ def t_hop_one_side(test):
 
 
 def t_role_conflict(test):
+    test.roles = {"a": "leader", "b": "leader"}
     test.place(3000)
     # both leaders first, then both followers
     at_ps = test.leader_side.slot_ps(test.hop, 12) + 0.3 * test.frame_ps()
@@ -420,7 +422,7 @@ TESTS = {
     "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 290.0, 0,
                             {"gains": DEFAULT_GAINS}),
     "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
-    "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 28.0, 14.0, 0, {}),
+    "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 22.0, 14.0, 0, {}),
     "bil-holdover": (t_holdover, "large", 77, 8, "a", 80.0, 0, 28.0, 8.0, 0, {}),
     "bil-bit-errors": (t_bit_errors, "large", 78, 8, "b", -50.0, -20, 22.0, 8.0, 0, {}),
     "bil-hop-one-side": (t_hop_one_side, "large", 79, 8, "a", 30.0, 0, 26.0, 8.0, 0, {"loss_count": 8}),
