@@ -20,8 +20,6 @@ RADIO_LATENCY_PS = 150000
 INTERAURAL_SAMPLES = 4
 SCENE_SEED = 61
 ROLE_CODE = {"off": 0, "leader": 1, "follower": 2}
-FAST_GAINS = {"kp_shift": 5, "ki_shift": 10}
-DEFAULT_GAINS = {"kp_shift": 8, "ki_shift": 13}
 
 
 def clock_period(ppm):
@@ -108,12 +106,10 @@ class Program(gen_top.Test):
                 handle.write("%.7f %.7f 0 0\n" % (samples[index], second[index]))
         self.cmd("audio %s" % path)
 
-    def bil_block(self, role, offset=0, latency=0, interval=1, lock_window=16, unlock_window=64,
-                  kp_shift=8, ki_shift=13, lock_count=8, loss_count=16):
-        values = {"role": ROLE_CODE[role], "interval": interval, "offset": offset, "latency": latency,
-                  "lock_window": lock_window, "unlock_window": unlock_window, "kp_shift": kp_shift,
-                  "ki_shift": ki_shift, "lock_count": lock_count, "loss_count": loss_count}
-        for field, value in values.items():
+    def bil_block(self, role, **fields):
+        # fields not given keep their reset values
+        self.field("bil", "role", ROLE_CODE[role])
+        for field, value in fields.items():
             self.field("bil", field, value)
         self.flush("bil")
 
@@ -136,7 +132,7 @@ class BilTest:
     """Two processors, their programs, the scene, the radio settings and test.json."""
 
     def __init__(self, name, build, folder, seed, hop, leader="a", ppm=0.0, offset=0,
-                 roles=None, end_ms=30.0, gains=None, loss_count=16, sleep_samples=1592):
+                 roles=None, end_ms=30.0, loss_count=16, sleep_samples=1592):
         self.name = name
         self.build = build
         self.folder = folder
@@ -147,7 +143,6 @@ class BilTest:
         self.roles = roles or {leader: "leader", self.follower: "follower"}
         self.offset = offset
         self.end_ms = end_ms
-        self.gains = gains or FAST_GAINS
         self.loss_count = loss_count
         self.sleep_samples = sleep_samples
         periods = {self.leader: clock_period(0.0), self.follower: clock_period(ppm)}
@@ -188,7 +183,6 @@ class BilTest:
     def bil(self, side_name):
         role = self.roles[side_name]
         values = {"role": role, "loss_count": self.loss_count}
-        values.update(self.gains)
         if role == "follower":
             values["offset"] = self.offset
             values["latency"] = self.latency
@@ -417,10 +411,8 @@ def t_sleep_one_side(test):
 TESTS = {
     "bil-lock-hop4": (lambda t: t_lock(t, -7750), "large", 71, 4, "a", 40.0, 0, 24.0, 18.0, 0, {}),
     "bil-lock-hop32": (lambda t: t_lock(t, 40150), "large", 72, 32, "a", -40.0, 0, 44.0, 38.0, 0, {}),
-    "bil-lock-full-hop4": (lambda t: t_lock(t, -2010), "large", 73, 4, "a", -100.0, 0, 300.0, 290.0, 0,
-                           {"gains": DEFAULT_GAINS}),
-    "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 290.0, 0,
-                            {"gains": DEFAULT_GAINS}),
+    "bil-lock-full-hop4": (lambda t: t_lock(t, -2010), "large", 73, 4, "a", -100.0, 0, 300.0, 295.0, 0, {}),
+    "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
     "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 22.0, 14.0, 0, {}),
     "bil-holdover": (t_holdover, "large", 77, 8, "a", 80.0, 0, 28.0, 8.0, 0, {}),
@@ -431,7 +423,7 @@ TESTS = {
     "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 30.0, 24.0,
                             0, {}),
     "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 46.0, 8.0, 26.0, {"loss_count": 8}),
-    "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 40.0, 8.0, 26.0, {}),
+    "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 44.0, 8.0, 28.0, {}),
     "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 8.0, 0,
                            {"sleep_samples": 160}),
 }
