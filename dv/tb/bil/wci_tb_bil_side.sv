@@ -158,6 +158,57 @@ module wci_tb_bil_side #(
     note($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
   endfunction
 
+  // Interface clock phases. A fine correction holds or skips cycle 2001, which lies in the high phase
+  // of pdm_clk_o and tdm_bclk_o and in the low phase of tdm_fsync_o, so only those can be a cycle
+  // longer or shorter.
+  typedef struct {
+    string name;
+    int unsigned high;
+    int unsigned low;
+    bit high_corrected;
+    logic level;
+    int unsigned run;
+    bit known;
+    int unsigned corrected;
+  } pin_phase_t;
+
+  pin_phase_t pins[3] = '{
+      '{"pdm_clk_o", 25, 25, 1'b1, 1'b0, 0, 1'b0, 0},
+      '{"tdm_bclk_o", 63, 62, 1'b1, 1'b0, 0, 1'b0, 0},
+      '{"tdm_fsync_o", 125, 3875, 1'b0, 1'b0, 0, 1'b0, 0}
+  };
+
+  function automatic void check_phase(int index, logic level);
+    int unsigned expected;
+    bit correctable;
+    if (level === pins[index].level) begin
+      pins[index].run++;
+      return;
+    end
+    expected = pins[index].level ? pins[index].high : pins[index].low;
+    correctable = pins[index].level == pins[index].high_corrected;
+    if (pins[index].known) begin
+      if (pins[index].run != expected && !(correctable && (pins[index].run + 1 == expected ||
+                                                            pins[index].run == expected + 1)))
+        side_fail($sformatf("%s %s for %0d cycles", pins[index].name, pins[index].level ? "high" : "low",
+                            pins[index].run));
+      else if (pins[index].run != expected) pins[index].corrected++;
+    end
+    pins[index].known = 1'b1;
+    pins[index].level = level;
+    pins[index].run = 1;
+  endfunction
+
+  always @(negedge clk) begin
+    if (u_dut.rst_n !== 1'b1) begin
+      foreach (pins[i]) pins[i].known = 1'b0;
+    end else begin
+      check_phase(0, pdm_clk);
+      check_phase(1, tdm_bclk);
+      check_phase(2, tdm_fsync);
+    end
+  end
+
   task automatic wait_until(real at_ps);
     real now_ps = $realtime * 1000.0;
     if (at_ps > now_ps) #((at_ps - now_ps) / 1000.0);
@@ -321,6 +372,8 @@ module wci_tb_bil_side #(
              u_implant.tick_short, u_implant.tick_long);
     $display("side %s apb: %0d transfers, at most %0d wait states", SIDE, u_apb.transfers,
              u_apb.wait_states_max);
+    $display("side %s pins: %0d pdm_clk_o, %0d tdm_bclk_o and %0d tdm_fsync_o phases corrected", SIDE,
+             pins[0].corrected, pins[1].corrected, pins[2].corrected);
   endfunction
 
   // Random initial state can leave the synchronized reset low with no edge, so the flops would not be

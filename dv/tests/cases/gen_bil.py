@@ -390,12 +390,12 @@ def t_reset_follower(test):
     t_hold(test, -6)
     test.expect["no_events"][test.follower].remove("unlock")
     del test.expect["stays_locked"]
-    # after the release the follower needs a coarse step of one sample and 220 cycles of fine steering
+    # after the release the follower needs a coarse step of one sample and 120 cycles of fine steering
     follower = test.follower_side
     leader = test.leader_side
     at_ps = follower.slot_ps(test.hop, 24) + 0.5 * test.frame_ps()
     leader_slot = leader.slot_ps(test.hop, 30)
-    target_slot = leader_slot + (TICK_CYCLES * test.offset - (CYCLES_PER_SAMPLE + 220)) * follower.period
+    target_slot = leader_slot + (TICK_CYCLES * test.offset - (CYCLES_PER_SAMPLE + 120)) * follower.period
     cycle0 = target_slot - FIRST_SLOT_CYCLE * follower.period
     test.reset(test.follower, at_ps, cycle0)
     test.expect.update({"relock": True, "coarse_min": 1, "events": {test.follower: ["lock"]},
@@ -409,8 +409,8 @@ def t_sleep_one_side(test):
 
 # name: body, build, seed, hop, leader, follower ppm, offset, end ms, lock bound ms, relock ms, options
 TESTS = {
-    "bil-lock-hop4": (lambda t: t_lock(t, -7750), "large", 71, 4, "a", 40.0, 0, 24.0, 18.0, 0, {}),
-    "bil-lock-hop32": (lambda t: t_lock(t, 40150), "large", 72, 32, "a", -40.0, 0, 44.0, 38.0, 0, {}),
+    "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 24.0, 16.0, 0, {}),
+    "bil-lock-hop32": (lambda t: t_lock(t, 40100), "large", 72, 32, "a", -40.0, 0, 46.0, 40.0, 0, {}),
     "bil-lock-full-hop4": (lambda t: t_lock(t, -2010), "large", 73, 4, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
@@ -423,7 +423,7 @@ TESTS = {
     "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 30.0, 24.0,
                             0, {}),
     "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 46.0, 8.0, 26.0, {"loss_count": 8}),
-    "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 44.0, 8.0, 28.0, {}),
+    "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 40.0, 8.0, 28.0, {}),
     "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 8.0, 0,
                            {"sleep_samples": 160}),
 }
