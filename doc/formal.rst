@@ -2,11 +2,13 @@ Formal proofs
 #############
 
 The invariants that simulation is least likely to reach in every corner are proved with SymbiYosys on
-the small build (16 channels, 16 electrodes, 4 strategies). Each proof drives one unit from
-unconstrained inputs that are limited only by the tick, configuration and handshake rules of the
-interface specification. The unit is judged at its ports against a shadow model kept in the proof
-wrapper, so the properties are stated in the terms of the specification and not of the RTL. No
-formal-only build package is needed, because the proofs converge at the small build.
+the small build (16 channels, 16 electrodes, 4 strategies). There are proofs for the timebase
+(wci_ctl_timebase), the forward link (wci_link), the pulse output (wci_stim, and wci_stim_checker on its
+own) and the strategy arbiter (wci_arb). Each proof drives one unit from unconstrained inputs that are
+limited only by the tick, configuration and handshake rules of the interface specification. The unit is
+judged at its ports against a shadow model kept in the proof wrapper, so the properties are stated in
+the terms of the specification and not of the RTL. No formal-only build package is needed, because the
+proofs converge at the small build.
 
 Method
 ======
@@ -33,9 +35,12 @@ number of bits seen on the wire). They are proved together with the properties. 
 to make the induction close, and a wrong helper makes the proof fail, never pass.
 
 Every proof starts in reset. After the first cycle ``rst_ni`` is free, so a reset can occur in any
-cycle, including in the middle of a frame. Tick strobes can come in any cycle allowed by the rules
-listed with each proof. The cycle counts between ticks (32 cycles per link bit, 4,000 per sample) are
-not modelled, so a proof holds for every spacing that the rules allow, the real one included.
+cycle, including in the middle of a frame. The cover task of the timebase proof is the one exception
+(see Timebase). In the link, stim and arbiter proofs the tick strobes are inputs and can come in any
+cycle allowed by the rules listed with each proof. The cycle counts between ticks (32 cycles per link
+bit and 4,000 per sample, or 31, 33, 3,999 and 4,001 around a fine correction) are not modelled there,
+so those proofs hold for every spacing that the rules allow, the real one included. The timebase proof
+is the one that counts cycles.
 
 .. list-table::
    :header-rows: 1
@@ -45,6 +50,11 @@ not modelled, so a proof holds for every spacing that the rules allow, the real 
      - Engine (prove)
      - Depth (prove)
      - Engine and depth (cover)
+   * - ``wci_ctl_timebase``
+     - wci_ctl_timebase
+     - smtbmc bitwuzla
+     - unbounded (k-induction, k = 4)
+     - smtbmc yices, 24
    * - ``wci_link``
      - wci_link with wci_link_telemetry
      - smtbmc bitwuzla
@@ -68,7 +78,77 @@ not modelled, so a proof holds for every spacing that the rules allow, the real 
 
 The abc pdr engine was also run on the link, checker and arbiter wrappers and did not converge within
 several minutes, because the shadow comparisons are arithmetic. It is not used, and it was not run
-again on the checker wrapper of the rebuilt record path.
+again on the checker wrapper of the rebuilt record path. It has not been tried on the timebase
+wrapper.
+
+Timebase (wci_ctl_timebase)
+===========================
+
+The wrapper drives wci_ctl_timebase with free corrections and gives it a committed hop, which is loaded
+at every ``copy_o`` from a free value clamped to 4..32. The shadow follows c = ``timebase_o.cycle``. It
+counts the strobes and cycles of every sample period and the link ticks and sample periods of every slot
+interval. It also keeps the fine correction that waits, applied by the rule of the interface
+specification, section Corrections, and the coarse step k that was accepted. A coarse request is
+accepted when ``steer_i.coarse`` is high with ``steer_i.samples`` = k other than 0 and no step waits or
+is in progress, and the step is kept until the slot that carries it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - Cycle sequence
+     - c is below 4,000 and advances by 1, wrapping from 3,999 to 0. A lengthening holds c = 2001 for
+       one more cycle and a shortening goes from c = 2000 to c = 2002, both in the sample period that
+       the rule gives.
+   * - Sample strobe
+     - ``tick_o.sample`` is high exactly when c = 0.
+   * - Sample length
+     - Every sample period has 4,000 cycles, 4,001 with a lengthening and 3,999 with a shortening, and
+       never both. No fine correction is applied in a sample period that already has one.
+   * - Strobes per sample
+     - Every sample period has exactly 80 ``pdm``, 32 ``tdm_bit`` and 125 ``link_bit`` strobes.
+   * - Boundary and slot
+     - ``boundary`` is high only at c = 512 and at most once per sample period. ``slot`` is high only at
+       c = 2912 after a boundary in the same sample period.
+   * - Slot interval
+     - From one slot to the next there are 125 x (h + k) link ticks, where h is ``tick_o.hop`` at the
+       first slot and k is ``timebase_o.coarse`` at the second. The first slot after reset is counted
+       from a slot with the reset hop at c = 2912 of the sample period before reset.
+   * - Coarse value
+     - ``timebase_o.coarse`` is 0 outside slot cycles. In a slot cycle it is 0 or the accepted k.
+   * - Coarse placement
+     - The first slot after an accepted request carries the step. It can pass without the step only
+       when the request came from c = 511 of a boundary period up to the cycle before its slot, and the
+       next slot then carries it.
+
+The helper invariants tie the PDM and TDM phase counters and the position of every strobe to c, and the
+partial counts of the shadow to c. They match the waiting fine correction of the unit to the shadow, and
+place the boundary and the slot in the sample period in which the period count of the unit
+(``periods_left_q``) is 0. They also match the accepted step and its held flag (``coarse_q``,
+``coarse_held_q``) to the shadow, and the periods left in the slot interval to h + k of the interval in
+progress.
+
+Assumptions:
+
+* The prove task starts in reset, and ``rst_ni`` is free after the first cycle.
+* ``steer_i`` is free in every cycle. Fine and coarse requests can therefore come in any cycle,
+  together, back to back and while a correction waits, with any k from 0 to 63.
+* The committed hop changes only at ``copy_o`` and takes any value in 4..32. ``commit_pending_i``,
+  ``sleep_samples_i`` and ``wake_i`` are free.
+
+The cover task does not start in reset, because a fine correction lies thousands of cycles after reset
+and a coarse step tens of thousands. Its wrapper assumes every property and helper instead of asserting
+it, leaves ``rst_ni`` free from the first cycle, and starts from any state that meets them. It reaches
+each of five cases at step 2: a lengthening, a shortening requested with c = 2000, a shortening that
+waited, a step carried by the first slot, and a step carried by the next slot after one that passed
+without it. This shows that every case is consistent with the properties and helpers, not that it is
+reached from reset.
+
+Left out: the pins ``pdm_clk_o``, ``tdm_bclk_o`` and ``tdm_fsync_o``, and the ``frame_start``,
+``slot_frame``, ``commit``, ``wake``, ``asleep`` and ``frame_id`` fields of ``tick_o``. Sleep and the
+commit rule are therefore not checked, and ``copy_o`` is used only to load the hop. The bound k <= 62
+that the stim proofs assume at a slot is not proved, because ``steer_i`` is free here.
 
 Forward link (wci_link)
 =======================
@@ -244,8 +324,10 @@ comes too early or without a token, not that a due switch is made.
 Concurrent assertions
 =====================
 
-Every proved property also runs as a concurrent assertion in Verilator. The wire-level link checks and
-the port-level arbiter checks are bind modules in ``dv/formal``, compiled together with the unit.
+Every property of the link, stim and arbiter proofs also runs as a concurrent assertion in Verilator.
+So do the timebase properties, apart from the cycle sequence, the cycle count of a sample period and
+the two coarse properties. The wire-level link checks and the port-level arbiter checks are bind
+modules in ``dv/formal``, compiled together with the unit.
 
 .. list-table::
    :header-rows: 1
@@ -253,6 +335,16 @@ the port-level arbiter checks are bind modules in ``dv/formal``, compiled togeth
    * - Property
      - Assertion
      - Location
+   * - Sample strobe, strobes per sample
+     - ``sample_phase_a``, ``pdm_count_a``, ``tdm_count_a``, ``link_count_a``
+     - wci_ctl_timebase
+   * - One fine correction per sample period
+     - ``one_fine_a``
+     - wci_ctl_timebase
+   * - Boundary and slot, slot interval
+     - ``boundary_phase_a``, ``slot_phase_a``, ``one_boundary_a``, ``slot_after_boundary_a``,
+       ``slot_interval_a``
+     - wci_ctl_timebase
    * - Slot decision
      - ``slot_decided_a``, ``take_and_drop_a``, ``decision_per_slot_a``
      - wci_link, ``wci_link_sva.sv``
@@ -277,7 +369,8 @@ the port-level arbiter checks are bind modules in ``dv/formal``, compiled togeth
 
 Note that ``charge_limit_a`` in wci_stim also requires the electrode number to be below the electrode
 count, which is stricter than the proof. wci_map gives no pulse for such an electrode, so the two agree
-at the top level.
+at the top level. In wci_ctl_timebase the three count assertions skip the first sample strobe after
+reset, and ``slot_interval_a`` skips the first slot.
 
 Running
 =======
