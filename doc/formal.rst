@@ -189,6 +189,9 @@ Assumptions:
   table accesses or commands, which keeps its traces short. The cover reaches the sequence check of a
   second stimulation frame at step 69.
 
+A fine correction changes only the spacing of link ticks, and a coarse step only lengthens a slot
+interval. Both spacings are free here, so the proof covers the corrections as it stands.
+
 Left out: the record and CRC fields of the frame, the telemetry protocol, and the frame length. That a
 frame ends before the next slot is assumed from the frame length rule of the specification, not proved.
 
@@ -198,14 +201,16 @@ Pulse output (wci_stim)
 The proof runs the whole unit: the scheduler, the lookup and clamp stages, the record FIFO, the checker
 and the limit and ceiling dividers. The properties are asserted on the output register of the checker,
 whose single entry (``STIM_OUTPUT_DEPTH`` = 1) drives ``pulse_o``. They hold for every record there with
-present = 1 in every cycle it is offered, and therefore for every present record handed over. The
-shadow keeps the previous present record handed over (start and end = start + 2 x width + gap), moves
-it back by P = 125 x ``tick_i.hop`` at every slot, and drops it once it ended more than 255 ticks
-before the epoch, because no start at or after the epoch can then break either rule against it. The
-wrapper is written for any output depth and judges each queued record against the present record
-ahead of it, which at depth 1 is always the shadow record. The shadow, the five rule assertions and the
-helper invariants on the window length and the previous pulse are in the module wci_stim_shadow
-(``wci_stim_shadow.sv``), which both stim wrappers connect to the output register of the checker.
+present = 1 in every cycle it is offered, and therefore for every present record handed over. The shadow
+keeps the previous present record handed over (start and end = start + 2 x width + gap). At every slot
+it moves the record back by the epoch step 125 x (hop + k), where hop is ``tick_i.hop`` and k is
+``timebase_i.coarse`` in the slot cycle, and takes P = 125 x hop as the length of the new window. It
+drops the record once it ended more than 255 ticks before the epoch, because no start at or after the
+epoch can then break either rule against it. The wrapper is written for any output depth and judges each
+queued record against the present record ahead of it, which at depth 1 is always the shadow record. The
+shadow, the five rule assertions and the helper invariants on the window length, the epoch step and the
+previous pulse are in the module wci_stim_shadow (``wci_stim_shadow.sv``), which both stim wrappers
+connect to the output register of the checker.
 
 .. list-table::
    :header-rows: 1
@@ -227,8 +232,9 @@ helper invariants on the window length and the previous pulse are in the module 
 The rules use the committed min_gap and spacing of the current cycle. The helper invariants match the
 frame flag of the unit to the take and the terminator handed over, and keep the scheduler, the clamp
 stage, the record FIFO, the two check stages and the output register empty outside an open frame and
-behind a terminator. They also match the window length and the previous pulse held by the checker to
-the shadow.
+behind a terminator. They also match the window length, the epoch step and the previous pulse held by
+the checker, and the window length and epoch step that wci_stim gives its scheduler, to the shadow. The
+step is kept between P and P + 125 x 62.
 
 Assumptions:
 
@@ -240,10 +246,14 @@ Assumptions:
   cycle.
 * ``tick_i.hop`` is in 4..32 in every cycle. ``cfg_i`` changes only in a commit cycle. ``map_i`` and
   ``cfg_req_i`` hold their payload until they are accepted.
+* k is at most 62 (``STIM_COARSE_MAX``) at a slot and free in every other cycle, and
+  ``timebase_i.cycle`` is free. Any slot can therefore carry any step, not only the steps that the
+  timebase makes.
 * ``strategy_i``, ``command_i``, ``electrode_fault_i``, ``pulse_ready_i``, ``link_bit`` and
   ``frame_id`` are otherwise free, as are the contents of ``map_i``, ``cfg_req_i`` and ``cfg_i``.
 
-The cover reaches the handover of the terminator of an empty frame at step 10.
+The cover reaches the handover of the terminator of an empty frame at step 10. It has no coarse step,
+and the checker proof below covers one.
 
 Left out: the charge limit is read from the active table of the unit and not from a shadow of the
 configuration bus. The records of the scheduler and the clamp stage are not checked against the rules,
@@ -256,22 +266,24 @@ proof below. The induction is not affected by the hold-off.
 Checker (wci_stim_checker)
 ==========================
 
-This proof isolates wci_stim_checker with its multiplier and output register. Records, limits,
-spacing and min_gap are free inputs, so it shows that the checker stops a violating record whatever the
-record FIFO offers. The wrapper raises ``window_i`` in the cycle after ``slot_i`` as wci_stim does, and
-gives the checker the limit of the offered record's electrode from a free limit table, with 0 at or
-above the electrode count. The five properties of the wci_stim proof are asserted on the output
-register by the same wci_stim_shadow module, whose shadow is updated at every present record handed
-over. The spacing input is used as given, without the ``SPACING_MIN_TICKS`` floor that wci_stim
-applies ahead of the checker, so the budget rule is offset >= previous start + spacing.
+This proof isolates wci_stim_checker with its multiplier and output register. Records, limits, spacing
+and min_gap are free inputs, so it shows that the checker stops a violating record whatever the record
+FIFO offers. The wrapper raises ``window_i`` in the cycle after ``slot_i`` as wci_stim does, and gives
+the checker the limit of the offered record's electrode from a free limit table, with 0 at or above the
+electrode count. ``hop_i`` and ``coarse_i`` give hop and k at a slot. The five properties of the
+wci_stim proof are asserted on the output register by the same wci_stim_shadow module, whose shadow is
+updated at every present record handed over and moved by 125 x (hop + k) at every slot. The spacing
+input is used as given, without the ``SPACING_MIN_TICKS`` floor that wci_stim applies ahead of the
+checker, so the budget rule is offset >= previous start + spacing.
 
 The helper invariants keep the multiplier in step with the two check stages and the output register
-empty in the window cycle, and match the window length and the previous pulse held by the checker to
-the shadow.
+empty in the window cycle. They match the window length, the epoch step and the previous pulse held by
+the checker to the shadow, and keep the step between the window length and 125 x 62 above it.
 
 Assumptions:
 
-* ``hop_i`` is in 4..32 at a slot. Spacing, min_gap and the limit table change only in commit cycles.
+* ``hop_i`` is in 4..32 and ``coarse_i`` is at most 62 at a slot. Both are free in every other cycle.
+  Spacing, min_gap and the limit table change only in commit cycles.
 * No slot or commit comes while a record is offered, in the two check stages or held in the output
   register.
 * A record is offered only after the first window cycle and never in a window cycle. An offered record
@@ -280,9 +292,10 @@ Assumptions:
   timing of offers, ``pulse_ready_i``, ``clear_i``, ``ramp_frames_i`` and the record contents are
   otherwise free.
 
-The covers reach a present record with a nonzero code handed over with a previous pulse from an
-earlier window (step 13), and a record that is rejected by the charge check alone, inside the window,
-biphasic and meeting both timing rules against a previous pulse (step 9).
+The covers reach a present record with a nonzero code handed over with a previous pulse from an earlier
+window (step 13), a present record handed over with a previous pulse from an earlier window after a slot
+with a coarse step (step 13), and a record that is rejected by the charge check alone, inside the
+window, biphasic and meeting both timing rules against a previous pulse (step 9).
 
 Left out: the ramp-down, the lockout, the ceiling divider and ``violation_o``. The record FIFO of
 wci_stim is replaced by the free record inputs, and its limit lookup by the one in the wrapper. As in
