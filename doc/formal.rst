@@ -392,13 +392,15 @@ Running
 is undecided or runs past its 480 s limit. Results and traces go to ``$(BUILD_DIR)/formal``. Each proof
 is also a target of its own (``make formal-wci_link``), so ``make -j`` runs them in parallel.
 
-Each proof was checked for vacuity with a fault put into a copy of the RTL, and every fault made its
-proof fail. The link and arbiter faults give a counterexample in the base case. The three stim faults
-were put into ``rtl/stim/wci_stim_checker.sv`` of the rebuilt record path, one at a time, and each was
-run against both stim proofs. All six ``prove`` tasks passed the base case and failed the induction
-step at its full depth, with the failing assertion in the last step of the induction trace (step 6 for
-wci_stim, step 4 for wci_stim_checker). A record that could break a rule comes later than the base
-case reaches. A 16-step bounded check of the checker wrapper (smtbmc bitwuzla, run from a copy of
+The link, stim and arbiter proofs were checked for vacuity with a fault put into a copy of the RTL, and
+every fault made its proof fail. The stim fault runs were made before the coarse step was added to the
+stim timelines and have not been repeated since. The timebase proof has not been checked with a fault.
+The link and arbiter faults give a counterexample in the base case. The three stim faults were put into
+``rtl/stim/wci_stim_checker.sv`` of the rebuilt record path, one at a time, and each was run against
+both stim proofs. All six ``prove`` tasks passed the base case and failed the induction step at its full
+depth, with the failing assertion in the last step of the induction trace (step 6 for wci_stim, step 4
+for wci_stim_checker). A record that could break a rule comes later than the base case reaches. A
+16-step bounded check of the checker wrapper (smtbmc bitwuzla, run from a copy of
 ``wci_stim_checker.sby`` in mode bmc) finds the budget fault at step 10 and the other two faults at step
 7, and passes on the unmodified RTL, so the checker faults are reachable from reset. The wci_stim faults
 cannot be reached by a bounded check because of the hold-off, so for that proof they are shown only by
@@ -424,9 +426,11 @@ the failed induction step.
    * - ``wci_arb``
      - The dwell compare allows one frame less
 
-The stim faults change one line of ``rtl/stim/wci_stim_checker.sv`` each. The failing assertions are
-those of the induction step. They are the ones in the counterexample that the solver finds, so the set
-can change when a wrapper is restructured even though the fault is still caught.
+The stim faults change one line of ``rtl/stim/wci_stim_checker.sv`` each. The line numbers are those of
+the fault runs. The three lines are unchanged in the current RTL, where they are lines 142, 141 and 179.
+The failing assertions are those of the induction step. They are the ones in the counterexample that the
+solver finds, so the set can change when a wrapper is restructured even though the fault is still
+caught.
 
 .. list-table::
    :header-rows: 1
@@ -453,9 +457,9 @@ can change when a wrapper is restructured even though the fault is still caught.
      - fails, a helper on the previous pulse (bounded check at step 7, biphasic and a helper on the
        previous pulse)
 
-Last run on the small build, from ``make formal`` in a ``.ci/run`` on a clean clone of the RTL with the
-registered period of wci_stim, beside other builds. The targets ran one after another, and within each
-target the two tasks ran in parallel.
+Last run on the small build, from ``make formal`` on a clone of the RTL with the timebase corrections,
+beside other builds. The targets ran one after another, and within each target the two tasks ran in
+parallel.
 
 .. list-table::
    :header-rows: 1
@@ -463,18 +467,21 @@ target the two tasks ran in parallel.
    * - Proof
      - prove
      - cover
-   * - ``wci_link``
-     - pass, 2 s
-     - pass, 30 s
-   * - ``wci_stim``
-     - pass, 40 s
-     - pass, 4 s
-   * - ``wci_stim_checker``
-     - pass, 30 s
-     - pass, 2 s
-   * - ``wci_arb``
-     - pass, 2 s
+   * - ``wci_ctl_timebase``
      - pass, 3 s
+     - pass, under 1 s
+   * - ``wci_link``
+     - pass, 1 s
+     - pass, 22 s
+   * - ``wci_stim``
+     - pass, 24 s
+     - pass, 3 s
+   * - ``wci_stim_checker``
+     - pass, 14 s
+     - pass, 1 s
+   * - ``wci_arb``
+     - pass, 1 s
+     - pass, 1 s
 
-The times are the elapsed times that SymbiYosys reports for each task. The whole target took about two
-minutes of wall time.
+The times are the elapsed times that SymbiYosys reports for each task. The whole target took about 70 s
+of wall time.
