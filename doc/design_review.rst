@@ -3,7 +3,8 @@ Design review
 
 The architecture was reviewed before design work from the requirements and the plan alone. Concrete
 cases were worked through it, and only the faults that a case could show were reported. A second review of
-the plan added five cases, and a later review of the wci_stim record path four more. Every case below
+the plan added five cases, a later review of the wci_stim record path four more, and a review of bilateral
+synchronization five more. Every case below
 held for the plan as it was then, and the plan and the specification were changed as stated. The last
 column names the test or run that covers the case, or says that none exists yet.
 
@@ -159,3 +160,43 @@ and the unit specifications by working cases through it.
        and the reference model follows it.
      - ``test-stim`` (review). The figures hold in the large build. In the small build, with its
        spacing of 125, channel 9 is caught up to 451 ticks, stays carried, and both rules send offset 76
+   * - Shifting the timelines by the slot-to-slot interval breaks a hop change. From hop 32 to 4 the
+       interval is 4,000 ticks, but the epoch of frame n+1 is only 500 ticks after that of frame n, so
+       the pulses of frame n up to 4,000 run among those of frame n+1, and a checker that shifts by the
+       same 4,000 passes them.
+     - high
+     - The epoch step is the slot interval plus (new hop - old hop) x 125, which with the constant start
+       delay is new hop x 125 + 125 k. wci_stim and its checker shift by it, and the checker derives it
+       from its own copy of hop and k.
+     - ``test-stim`` (coarse_hop: 32 to 4 with k = 1 and 30, 4 to 32 with k = 3 and 2, where the case
+       generator checks that a plain slot-to-slot shift would put pulses among those of the previous
+       frame), the wci_stim and wci_stim_checker proofs with a free k at every slot,
+       ``test-bil-hop-both`` and ``test-bil-hop-both-coarse`` (both implant models on)
+   * - A lock target of 150 ms is out of reach. After the coarse step up to 2,000 cycles remain, and
+       against a drift of 100 ppm a slew of 250 ppm gains at most 0.6 cycles per sample, so the fine
+       acquisition alone takes 3,333 samples (208 ms).
+     - high
+     - The target is 300 ms, and the integral of the loop is frozen while the loop is saturated.
+     - ``test-bil-model`` (the model against an independent simulation at hop 4 and hop 32, from the
+       slowest and the widest initial phase, crystals 100 ppm apart against the correction),
+       ``bil-full`` (the same worst case on the RTL), ``test-bil`` (saturation)
+   * - A commit of the start delay would change the slot interval without a change of hop, so the step of
+       the case above would be wrong again.
+     - high
+     - The start delay is a build constant, and the step rule is stated for the general case.
+     - The timebase section of the interface specification, the timebase assertion that the slot
+       interval is hop x 125 + 125 k ticks, and the ``wci_ctl_timebase`` proof of the same rule
+   * - When both sides send at the same delay after their slots, their messages collide in a half-duplex
+       radio whenever they are locked with a small offset. The follower hears nothing, falls into
+       holdover and never stays locked.
+     - medium
+     - The follower sends half a frame period minus its offset after its slot, so that locked messages
+       are half a frame apart.
+     - The radio model is half-duplex in every test of the two-processor bench. ``test-bil-hold-offset0``
+       holds lock over the whole run at offset 0, and ``test-bil`` (sending) checks the start tick of
+       both roles against the model
+   * - A message with a mismatched hop or role kept the follower locked while it no longer steered.
+     - low
+     - Such a message counts as missing for the loss of lock.
+     - ``test-bil-hop-one-side`` (mismatch status and interrupt, unlock after the loss count),
+       ``test-bil`` (holdover)
