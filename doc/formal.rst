@@ -2,11 +2,13 @@ Formal proofs
 #############
 
 The invariants that simulation is least likely to reach in every corner are proved with SymbiYosys on
-the small build (16 channels, 16 electrodes, 4 strategies). Each proof drives one unit from
-unconstrained inputs that are limited only by the tick, configuration and handshake rules of the
-interface specification. The unit is judged at its ports against a shadow model kept in the proof
-wrapper, so the properties are stated in the terms of the specification and not of the RTL. No
-formal-only build package is needed, because the proofs converge at the small build.
+the small build (16 channels, 16 electrodes, 4 strategies). There are proofs for the timebase
+(wci_ctl_timebase), the forward link (wci_link), the pulse output (wci_stim, and wci_stim_checker on its
+own) and the strategy arbiter (wci_arb). Each proof drives one unit from unconstrained inputs that are
+limited only by the tick, configuration and handshake rules of the interface specification. The unit is
+judged at its ports against a shadow model kept in the proof wrapper, so the properties are stated in
+the terms of the specification and not of the RTL. No formal-only build package is needed, because the
+proofs converge at the small build.
 
 Method
 ======
@@ -33,9 +35,12 @@ number of bits seen on the wire). They are proved together with the properties. 
 to make the induction close, and a wrong helper makes the proof fail, never pass.
 
 Every proof starts in reset. After the first cycle ``rst_ni`` is free, so a reset can occur in any
-cycle, including in the middle of a frame. Tick strobes can come in any cycle allowed by the rules
-listed with each proof. The cycle counts between ticks (32 cycles per link bit, 4,000 per sample) are
-not modelled, so a proof holds for every spacing that the rules allow, the real one included.
+cycle, including in the middle of a frame. The cover task of the timebase proof is the one exception
+(see Timebase). In the link, stim and arbiter proofs the tick strobes are inputs and can come in any
+cycle allowed by the rules listed with each proof. The cycle counts between ticks (32 cycles per link
+bit and 4,000 per sample, or 31, 33, 3,999 and 4,001 around a fine correction) are not modelled there,
+so those proofs hold for every spacing that the rules allow, the real one included. The timebase proof
+is the one that counts cycles.
 
 .. list-table::
    :header-rows: 1
@@ -45,6 +50,11 @@ not modelled, so a proof holds for every spacing that the rules allow, the real 
      - Engine (prove)
      - Depth (prove)
      - Engine and depth (cover)
+   * - ``wci_ctl_timebase``
+     - wci_ctl_timebase
+     - smtbmc bitwuzla
+     - unbounded (k-induction, k = 4)
+     - smtbmc yices, 24
    * - ``wci_link``
      - wci_link with wci_link_telemetry
      - smtbmc bitwuzla
@@ -68,7 +78,77 @@ not modelled, so a proof holds for every spacing that the rules allow, the real 
 
 The abc pdr engine was also run on the link, checker and arbiter wrappers and did not converge within
 several minutes, because the shadow comparisons are arithmetic. It is not used, and it was not run
-again on the checker wrapper of the rebuilt record path.
+again on the checker wrapper of the rebuilt record path. It has not been tried on the timebase
+wrapper.
+
+Timebase (wci_ctl_timebase)
+===========================
+
+The wrapper drives wci_ctl_timebase with free corrections and gives it a committed hop, which is loaded
+at every ``copy_o`` from a free value clamped to 4..32. The shadow follows c = ``timebase_o.cycle``. It
+counts the strobes and cycles of every sample period and the link ticks and sample periods of every slot
+interval. It also keeps the fine correction that waits, applied by the rule of the interface
+specification, section Corrections, and the coarse step k that was accepted. A coarse request is
+accepted when ``steer_i.coarse`` is high with ``steer_i.samples`` = k other than 0 and no step waits or
+is in progress, and the step is kept until the slot that carries it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - Cycle sequence
+     - c is below 4,000 and advances by 1, wrapping from 3,999 to 0. A lengthening holds c = 2001 for
+       one more cycle and a shortening goes from c = 2000 to c = 2002, both in the sample period that
+       the rule gives.
+   * - Sample strobe
+     - ``tick_o.sample`` is high exactly when c = 0.
+   * - Sample length
+     - Every sample period has 4,000 cycles, 4,001 with a lengthening and 3,999 with a shortening, and
+       never both. No fine correction is applied in a sample period that already has one.
+   * - Strobes per sample
+     - Every sample period has exactly 80 ``pdm``, 32 ``tdm_bit`` and 125 ``link_bit`` strobes.
+   * - Boundary and slot
+     - ``boundary`` is high only at c = 512 and at most once per sample period. ``slot`` is high only at
+       c = 2912 after a boundary in the same sample period.
+   * - Slot interval
+     - From one slot to the next there are 125 x (h + k) link ticks, where h is ``tick_o.hop`` at the
+       first slot and k is ``timebase_o.coarse`` at the second. The first slot after reset is counted
+       from a slot with the reset hop at c = 2912 of the sample period before reset.
+   * - Coarse value
+     - ``timebase_o.coarse`` is 0 outside slot cycles. In a slot cycle it is 0 or the accepted k.
+   * - Coarse placement
+     - The first slot after an accepted request carries the step. It can pass without the step only
+       when the request came from c = 511 of a boundary period up to the cycle before its slot, and the
+       next slot then carries it.
+
+The helper invariants tie the PDM and TDM phase counters and the position of every strobe to c, and the
+partial counts of the shadow to c. They match the waiting fine correction of the unit to the shadow, and
+place the boundary and the slot in the sample period in which the period count of the unit
+(``periods_left_q``) is 0. They also match the accepted step and its held flag (``coarse_q``,
+``coarse_held_q``) to the shadow, and the periods left in the slot interval to h + k of the interval in
+progress.
+
+Assumptions:
+
+* The prove task starts in reset, and ``rst_ni`` is free after the first cycle.
+* ``steer_i`` is free in every cycle. Fine and coarse requests can therefore come in any cycle,
+  together, back to back and while a correction waits, with any k from 0 to 63.
+* The committed hop changes only at ``copy_o`` and takes any value in 4..32. ``commit_pending_i``,
+  ``sleep_samples_i`` and ``wake_i`` are free.
+
+The cover task does not start in reset, because a fine correction lies thousands of cycles after reset
+and a coarse step tens of thousands. Its wrapper assumes every property and helper instead of asserting
+it, leaves ``rst_ni`` free from the first cycle, and starts from any state that meets them. It reaches
+each of five cases at step 2: a lengthening, a shortening requested with c = 2000, a shortening that
+waited, a step carried by the first slot, and a step carried by the next slot after one that passed
+without it. This shows that every case is consistent with the properties and helpers, not that it is
+reached from reset.
+
+Left out: the pins ``pdm_clk_o``, ``tdm_bclk_o`` and ``tdm_fsync_o``, and the ``frame_start``,
+``slot_frame``, ``commit``, ``wake``, ``asleep`` and ``frame_id`` fields of ``tick_o``. Sleep and the
+commit rule are therefore not checked, and ``copy_o`` is used only to load the hop. The bound k <= 62
+that the stim proofs assume at a slot is not proved, because ``steer_i`` is free here.
 
 Forward link (wci_link)
 =======================
@@ -109,6 +189,9 @@ Assumptions:
   table accesses or commands, which keeps its traces short. The cover reaches the sequence check of a
   second stimulation frame at step 69.
 
+A fine correction changes only the spacing of link ticks, and a coarse step only lengthens a slot
+interval. Both spacings are free here, so the proof covers the corrections as it stands.
+
 Left out: the record and CRC fields of the frame, the telemetry protocol, and the frame length. That a
 frame ends before the next slot is assumed from the frame length rule of the specification, not proved.
 
@@ -118,14 +201,16 @@ Pulse output (wci_stim)
 The proof runs the whole unit: the scheduler, the lookup and clamp stages, the record FIFO, the checker
 and the limit and ceiling dividers. The properties are asserted on the output register of the checker,
 whose single entry (``STIM_OUTPUT_DEPTH`` = 1) drives ``pulse_o``. They hold for every record there with
-present = 1 in every cycle it is offered, and therefore for every present record handed over. The
-shadow keeps the previous present record handed over (start and end = start + 2 x width + gap), moves
-it back by P = 125 x ``tick_i.hop`` at every slot, and drops it once it ended more than 255 ticks
-before the epoch, because no start at or after the epoch can then break either rule against it. The
-wrapper is written for any output depth and judges each queued record against the present record
-ahead of it, which at depth 1 is always the shadow record. The shadow, the five rule assertions and the
-helper invariants on the window length and the previous pulse are in the module wci_stim_shadow
-(``wci_stim_shadow.sv``), which both stim wrappers connect to the output register of the checker.
+present = 1 in every cycle it is offered, and therefore for every present record handed over. The shadow
+keeps the previous present record handed over (start and end = start + 2 x width + gap). At every slot
+it moves the record back by the epoch step 125 x (hop + k), where hop is ``tick_i.hop`` and k is
+``timebase_i.coarse`` in the slot cycle, and takes P = 125 x hop as the length of the new window. It
+drops the record once it ended more than 255 ticks before the epoch, because no start at or after the
+epoch can then break either rule against it. The wrapper is written for any output depth and judges each
+queued record against the present record ahead of it, which at depth 1 is always the shadow record. The
+shadow, the five rule assertions and the helper invariants on the window length, the epoch step and the
+previous pulse are in the module wci_stim_shadow (``wci_stim_shadow.sv``), which both stim wrappers
+connect to the output register of the checker.
 
 .. list-table::
    :header-rows: 1
@@ -147,8 +232,9 @@ helper invariants on the window length and the previous pulse are in the module 
 The rules use the committed min_gap and spacing of the current cycle. The helper invariants match the
 frame flag of the unit to the take and the terminator handed over, and keep the scheduler, the clamp
 stage, the record FIFO, the two check stages and the output register empty outside an open frame and
-behind a terminator. They also match the window length and the previous pulse held by the checker to
-the shadow.
+behind a terminator. They also match the window length, the epoch step and the previous pulse held by
+the checker, and the window length and epoch step that wci_stim gives its scheduler, to the shadow. The
+step is kept between P and P + 125 x 62.
 
 Assumptions:
 
@@ -160,10 +246,14 @@ Assumptions:
   cycle.
 * ``tick_i.hop`` is in 4..32 in every cycle. ``cfg_i`` changes only in a commit cycle. ``map_i`` and
   ``cfg_req_i`` hold their payload until they are accepted.
+* k is at most 62 (``STIM_COARSE_MAX``) at a slot and free in every other cycle, and
+  ``timebase_i.cycle`` is free. Any slot can therefore carry any step, not only the steps that the
+  timebase makes.
 * ``strategy_i``, ``command_i``, ``electrode_fault_i``, ``pulse_ready_i``, ``link_bit`` and
   ``frame_id`` are otherwise free, as are the contents of ``map_i``, ``cfg_req_i`` and ``cfg_i``.
 
-The cover reaches the handover of the terminator of an empty frame at step 10.
+The cover reaches the handover of the terminator of an empty frame at step 10. It has no coarse step,
+and the checker proof below covers one.
 
 Left out: the charge limit is read from the active table of the unit and not from a shadow of the
 configuration bus. The records of the scheduler and the clamp stage are not checked against the rules,
@@ -176,22 +266,24 @@ proof below. The induction is not affected by the hold-off.
 Checker (wci_stim_checker)
 ==========================
 
-This proof isolates wci_stim_checker with its multiplier and output register. Records, limits,
-spacing and min_gap are free inputs, so it shows that the checker stops a violating record whatever the
-record FIFO offers. The wrapper raises ``window_i`` in the cycle after ``slot_i`` as wci_stim does, and
-gives the checker the limit of the offered record's electrode from a free limit table, with 0 at or
-above the electrode count. The five properties of the wci_stim proof are asserted on the output
-register by the same wci_stim_shadow module, whose shadow is updated at every present record handed
-over. The spacing input is used as given, without the ``SPACING_MIN_TICKS`` floor that wci_stim
-applies ahead of the checker, so the budget rule is offset >= previous start + spacing.
+This proof isolates wci_stim_checker with its multiplier and output register. Records, limits, spacing
+and min_gap are free inputs, so it shows that the checker stops a violating record whatever the record
+FIFO offers. The wrapper raises ``window_i`` in the cycle after ``slot_i`` as wci_stim does, and gives
+the checker the limit of the offered record's electrode from a free limit table, with 0 at or above the
+electrode count. ``hop_i`` and ``coarse_i`` give hop and k at a slot. The five properties of the
+wci_stim proof are asserted on the output register by the same wci_stim_shadow module, whose shadow is
+updated at every present record handed over and moved by 125 x (hop + k) at every slot. The spacing
+input is used as given, without the ``SPACING_MIN_TICKS`` floor that wci_stim applies ahead of the
+checker, so the budget rule is offset >= previous start + spacing.
 
 The helper invariants keep the multiplier in step with the two check stages and the output register
-empty in the window cycle, and match the window length and the previous pulse held by the checker to
-the shadow.
+empty in the window cycle. They match the window length, the epoch step and the previous pulse held by
+the checker to the shadow, and keep the step between the window length and 125 x 62 above it.
 
 Assumptions:
 
-* ``hop_i`` is in 4..32 at a slot. Spacing, min_gap and the limit table change only in commit cycles.
+* ``hop_i`` is in 4..32 and ``coarse_i`` is at most 62 at a slot. Both are free in every other cycle.
+  Spacing, min_gap and the limit table change only in commit cycles.
 * No slot or commit comes while a record is offered, in the two check stages or held in the output
   register.
 * A record is offered only after the first window cycle and never in a window cycle. An offered record
@@ -200,9 +292,10 @@ Assumptions:
   timing of offers, ``pulse_ready_i``, ``clear_i``, ``ramp_frames_i`` and the record contents are
   otherwise free.
 
-The covers reach a present record with a nonzero code handed over with a previous pulse from an
-earlier window (step 13), and a record that is rejected by the charge check alone, inside the window,
-biphasic and meeting both timing rules against a previous pulse (step 9).
+The covers reach a present record with a nonzero code handed over with a previous pulse from an earlier
+window (step 13), a present record handed over with a previous pulse from an earlier window after a slot
+with a coarse step (step 13), and a record that is rejected by the charge check alone, inside the
+window, biphasic and meeting both timing rules against a previous pulse (step 9).
 
 Left out: the ramp-down, the lockout, the ceiling divider and ``violation_o``. The record FIFO of
 wci_stim is replaced by the free record inputs, and its limit lookup by the one in the wrapper. As in
@@ -244,8 +337,10 @@ comes too early or without a token, not that a due switch is made.
 Concurrent assertions
 =====================
 
-Every proved property also runs as a concurrent assertion in Verilator. The wire-level link checks and
-the port-level arbiter checks are bind modules in ``dv/formal``, compiled together with the unit.
+Every property of the link, stim and arbiter proofs also runs as a concurrent assertion in Verilator.
+So do the timebase properties, apart from the cycle sequence, the cycle count of a sample period and
+the two coarse properties. The wire-level link checks and the port-level arbiter checks are bind
+modules in ``dv/formal``, compiled together with the unit.
 
 .. list-table::
    :header-rows: 1
@@ -253,6 +348,16 @@ the port-level arbiter checks are bind modules in ``dv/formal``, compiled togeth
    * - Property
      - Assertion
      - Location
+   * - Sample strobe, strobes per sample
+     - ``sample_phase_a``, ``pdm_count_a``, ``tdm_count_a``, ``link_count_a``
+     - wci_ctl_timebase
+   * - One fine correction per sample period
+     - ``one_fine_a``
+     - wci_ctl_timebase
+   * - Boundary and slot, slot interval
+     - ``boundary_phase_a``, ``slot_phase_a``, ``one_boundary_a``, ``slot_after_boundary_a``,
+       ``slot_interval_a``
+     - wci_ctl_timebase
    * - Slot decision
      - ``slot_decided_a``, ``take_and_drop_a``, ``decision_per_slot_a``
      - wci_link, ``wci_link_sva.sv``
@@ -277,7 +382,8 @@ the port-level arbiter checks are bind modules in ``dv/formal``, compiled togeth
 
 Note that ``charge_limit_a`` in wci_stim also requires the electrode number to be below the electrode
 count, which is stricter than the proof. wci_map gives no pulse for such an electrode, so the two agree
-at the top level.
+at the top level. In wci_ctl_timebase the three count assertions skip the first sample strobe after
+reset, and ``slot_interval_a`` skips the first slot.
 
 Running
 =======
@@ -286,13 +392,15 @@ Running
 is undecided or runs past its 480 s limit. Results and traces go to ``$(BUILD_DIR)/formal``. Each proof
 is also a target of its own (``make formal-wci_link``), so ``make -j`` runs them in parallel.
 
-Each proof was checked for vacuity with a fault put into a copy of the RTL, and every fault made its
-proof fail. The link and arbiter faults give a counterexample in the base case. The three stim faults
-were put into ``rtl/stim/wci_stim_checker.sv`` of the rebuilt record path, one at a time, and each was
-run against both stim proofs. All six ``prove`` tasks passed the base case and failed the induction
-step at its full depth, with the failing assertion in the last step of the induction trace (step 6 for
-wci_stim, step 4 for wci_stim_checker). A record that could break a rule comes later than the base
-case reaches. A 16-step bounded check of the checker wrapper (smtbmc bitwuzla, run from a copy of
+The link, stim and arbiter proofs were checked for vacuity with a fault put into a copy of the RTL, and
+every fault made its proof fail. The stim fault runs were made before the coarse step was added to the
+stim timelines and have not been repeated since. The timebase proof has not been checked with a fault.
+The link and arbiter faults give a counterexample in the base case. The three stim faults were put into
+``rtl/stim/wci_stim_checker.sv`` of the rebuilt record path, one at a time, and each was run against
+both stim proofs. All six ``prove`` tasks passed the base case and failed the induction step at its full
+depth, with the failing assertion in the last step of the induction trace (step 6 for wci_stim, step 4
+for wci_stim_checker). A record that could break a rule comes later than the base case reaches. A
+16-step bounded check of the checker wrapper (smtbmc bitwuzla, run from a copy of
 ``wci_stim_checker.sby`` in mode bmc) finds the budget fault at step 10 and the other two faults at step
 7, and passes on the unmodified RTL, so the checker faults are reachable from reset. The wci_stim faults
 cannot be reached by a bounded check because of the hold-off, so for that proof they are shown only by
@@ -318,9 +426,11 @@ the failed induction step.
    * - ``wci_arb``
      - The dwell compare allows one frame less
 
-The stim faults change one line of ``rtl/stim/wci_stim_checker.sv`` each. The failing assertions are
-those of the induction step. They are the ones in the counterexample that the solver finds, so the set
-can change when a wrapper is restructured even though the fault is still caught.
+The stim faults change one line of ``rtl/stim/wci_stim_checker.sv`` each. The line numbers are those of
+the fault runs. The three lines are unchanged in the current RTL, where they are lines 142, 141 and 179.
+The failing assertions are those of the induction step. They are the ones in the counterexample that the
+solver finds, so the set can change when a wrapper is restructured even though the fault is still
+caught.
 
 .. list-table::
    :header-rows: 1
@@ -347,9 +457,9 @@ can change when a wrapper is restructured even though the fault is still caught.
      - fails, a helper on the previous pulse (bounded check at step 7, biphasic and a helper on the
        previous pulse)
 
-Last run on the small build, from ``make formal`` in a ``.ci/run`` on a clean clone of the RTL with the
-registered period of wci_stim, beside other builds. The targets ran one after another, and within each
-target the two tasks ran in parallel.
+Last run on the small build, from ``make formal`` on a clone of the RTL with the timebase corrections,
+beside other builds. The targets ran one after another, and within each target the two tasks ran in
+parallel.
 
 .. list-table::
    :header-rows: 1
@@ -357,18 +467,21 @@ target the two tasks ran in parallel.
    * - Proof
      - prove
      - cover
-   * - ``wci_link``
-     - pass, 2 s
-     - pass, 30 s
-   * - ``wci_stim``
-     - pass, 40 s
-     - pass, 4 s
-   * - ``wci_stim_checker``
-     - pass, 30 s
-     - pass, 2 s
-   * - ``wci_arb``
-     - pass, 2 s
+   * - ``wci_ctl_timebase``
      - pass, 3 s
+     - pass, under 1 s
+   * - ``wci_link``
+     - pass, 1 s
+     - pass, 22 s
+   * - ``wci_stim``
+     - pass, 24 s
+     - pass, 3 s
+   * - ``wci_stim_checker``
+     - pass, 14 s
+     - pass, 1 s
+   * - ``wci_arb``
+     - pass, 1 s
+     - pass, 1 s
 
-The times are the elapsed times that SymbiYosys reports for each task. The whole target took about two
-minutes of wall time.
+The times are the elapsed times that SymbiYosys reports for each task. The whole target took about 70 s
+of wall time.
