@@ -194,6 +194,10 @@ module wci_tb_bil_radio (
 
   // a new bit starts in the cycle after a link tick
   task automatic watch(int sender, logic link_bit, logic tx, logic active);
+    if ($isunknown({active, tx}))
+      fail($sformatf("radio: side %s sends an unknown level", side_name(sender)));
+    if (!active && tx === 1'b1) fail($sformatf("radio: bin_tx_o of side %s high while not active",
+                                                side_name(sender)));
     if (link_bit_q[sender]) begin
       if (active && !active_q[sender]) begin_message(sender, edge_ps[sender]);
       if (active) begin

@@ -91,7 +91,6 @@ class Program(gen_top.Test):
     def __init__(self, test, side):
         super().__init__(test.name, test.build, test.folder, test.seed)
         self.side = side
-        self.test = test
         self.blocks["bil"] = BilBlock(test.build)
         self.shadow["bil"] = self.blocks["bil"].reset
 
@@ -99,11 +98,10 @@ class Program(gen_top.Test):
         self.cmd("wait_until %d" % int(round(at_ps)))
 
     def audio(self, samples):
-        second = samples
         path = os.path.join(self.out_dir, "%s.stimulus.txt" % self.side.name)
         with open(path, "w") as handle:
             for index in range(len(samples)):
-                handle.write("%.7f %.7f 0 0\n" % (samples[index], second[index]))
+                handle.write("%.7f %.7f 0 0\n" % (samples[index], samples[index]))
         self.cmd("audio %s" % path)
 
     def bil_block(self, role, **fields):
@@ -122,7 +120,7 @@ class Program(gen_top.Test):
         self.commit()
         gen_top.standard_setup(self, hop=hop)
 
-    def save_as(self):
+    def save_program(self):
         self.cmd("finish")
         with open(os.path.join(self.out_dir, "%s.program.txt" % self.side.name), "w") as handle:
             handle.write("\n".join(self.lines) + "\n")
@@ -132,7 +130,7 @@ class BilTest:
     """Two processors, their programs, the scene, the radio settings and test.json."""
 
     def __init__(self, name, build, folder, seed, hop, leader="a", ppm=0.0, offset=0,
-                 roles=None, end_ms=30.0, loss_count=16, sleep_samples=1592):
+                 end_ms=30.0, loss_count=16, sleep_samples=1592):
         self.name = name
         self.build = build
         self.folder = folder
@@ -140,7 +138,7 @@ class BilTest:
         self.hop = hop
         self.leader = leader
         self.follower = "b" if leader == "a" else "a"
-        self.roles = roles or {leader: "leader", self.follower: "follower"}
+        self.roles = {leader: "leader", self.follower: "follower"}
         self.offset = offset
         self.end_ms = end_ms
         self.loss_count = loss_count
@@ -263,7 +261,7 @@ class BilTest:
                 program.flush("bil")
                 program.commit()
         program.wait_until(ms(self.end_ms))
-        program.save_as()
+        program.save_program()
 
     def radio(self):
         lines = ["latency %d" % RADIO_LATENCY_PS]
@@ -297,10 +295,6 @@ class BilTest:
         with open(os.path.join(self.folder, "test.json"), "w") as handle:
             json.dump(description, handle, indent=2)
             handle.write("\n")
-
-
-def window_ms(from_ms, to_ms):
-    return [ms(from_ms), ms(to_ms)]
 
 
 # tests
@@ -367,7 +361,7 @@ def t_hop_both(test, new_hop, coarse):
         test.place(-5)
         at_ps = test.leader_side.slot_ps(test.hop, 30) + 0.4 * test.frame_ps()
         test.expect = {"lock_within_ms": test.lock_ms, "locked_error_cycles": 32, "stays_locked": True}
-    test.expect["no_events"] = {test.leader: ["conflict", "mismatch"],
+    test.expect["no_events"] = {test.leader: ["conflict", "mismatch", "lock", "unlock"],
                                 test.follower: ["conflict", "mismatch"]}
     for side in ("a", "b"):
         test.hop_change(side, at_ps, new_hop)
