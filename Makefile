@@ -221,6 +221,7 @@ COVERAGE_RUNS := \
 	test-fft:fft/coverage.dat \
 	$(foreach build,$(BUILDS),$(foreach case,$(LINK_CASES),test-link:link/$(build)/$(case).dat)) \
 	$(foreach build,$(BUILDS),$(foreach case,$(STIM_CASES),test-stim:stim/$(build)/$(case).dat)) \
+	$(foreach build,$(BUILDS),$(foreach case,$(BIL_CASES),test-bil:bil/$(build)/$(case).dat)) \
 	$(foreach name,$(TOP_NAMES),test-top-$(name):$(name)/coverage.dat)
 
 # reads the data files left by the last make test
