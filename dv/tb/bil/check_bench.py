@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import bisect
 import json
 import os
 import re
@@ -64,6 +65,99 @@ def locked_at(locked, cycle):
 
 def by_time(events, kind):
     return [(time_ps, cycle, fields) for cycle, time_ps, k, fields in events if k == kind]
+
+
+# Timebase corrections (Washoe-CI interface specification, section Corrections), from the sample, slot,
+# fine and coarse lines of one side. A fine request goes to the next cycle with c = 2001, a coarse step of
+# k samples lengthens the slot interval in progress, or the next one when it is requested in a boundary
+# period between the boundary and its slot.
+CORRECTION_CYCLE = 2001
+BOUNDARY_CYCLE = 512
+
+
+def segments(events):
+    """The events of every stretch out of reset."""
+    part = []
+    for event in events:
+        if event[2] == "reset":
+            if part:
+                yield part
+            part = []
+        else:
+            part.append(event)
+    if part:
+        yield part
+
+
+def timebase(side, events):
+    periods = corrected = intervals = steps = 0
+    for part in segments(events):
+        samples = [cycle for cycle, _, kind, _ in part if kind == "sample"]
+        slots = [(cycle, int(fields[0]), int(fields[1])) for cycle, _, kind, fields in part if kind == "slot"]
+        fines = [(cycle, fields[0]) for cycle, _, kind, fields in part if kind == "fine"]
+        coarses = [(cycle, int(fields[0])) for cycle, _, kind, fields in part if kind == "coarse"]
+
+        # one correction per sample period, in the period of the next c = 2001
+        applied = {}
+        waiting_until = -1
+        for cycle, direction in fines:
+            index = bisect.bisect_right(samples, cycle) - 1
+            if index < 0:
+                raise Failed("side %s: fine request at %d before the first sample" % (side, cycle))
+            target = index if cycle - samples[index] < CORRECTION_CYCLE else index + 1
+            if target <= waiting_until:
+                continue
+            applied[target] = 1 if direction == "+1" else -1
+            waiting_until = target
+        for index in range(len(samples) - 1):
+            length = samples[index + 1] - samples[index]
+            expected = 4000 + applied.get(index, 0)
+            if length != expected:
+                raise Failed("side %s: sample period at cycle %d has %d cycles, expected %d"
+                             % (side, samples[index], length, expected))
+            periods += 1
+            corrected += expected != 4000
+
+        # slot intervals of hop samples, plus k for the slot that ends a coarse step
+        carriers = {}
+        pending_until = -1
+        for cycle, k in coarses:
+            following = [i for i, slot in enumerate(slots) if slot[0] > cycle]
+            if not following or following[0] <= pending_until:
+                continue
+            first = following[0]
+            index = bisect.bisect_right(samples, cycle) - 1
+            same_period = index >= 0 and bisect.bisect_right(samples, slots[first][0]) - 1 == index
+            position = cycle - samples[index] if index >= 0 else 0
+            if same_period and position > BOUNDARY_CYCLE:
+                choices = {first + 1}
+            elif same_period and position == BOUNDARY_CYCLE:
+                choices = {first, first + 1}
+            else:
+                choices = {first}
+            carriers[cycle] = (k, choices)
+            pending_until = max(choices)
+        carried = {i for i, slot in enumerate(slots) if slot[1]}
+        for cycle, (k, choices) in carriers.items():
+            hits = [i for i in choices if i < len(slots) and slots[i][1] == k]
+            if not hits and max(choices) < len(slots):
+                raise Failed("side %s: coarse step of %d requested at cycle %d ends at no slot"
+                             % (side, k, cycle))
+            carried -= set(hits)
+            steps += bool(hits)
+        if carried:
+            raise Failed("side %s: slot at cycle %d carries a coarse step that was not requested"
+                         % (side, slots[min(carried)][0]))
+        for index in range(len(slots) - 1):
+            start, end = slots[index][0], slots[index + 1][0]
+            count = bisect.bisect_left(samples, end) - bisect.bisect_right(samples, start)
+            expected = slots[index][2] + slots[index + 1][1]
+            if count != expected:
+                raise Failed("side %s: slot interval from cycle %d has %d samples, expected %d"
+                             % (side, start, count, expected))
+            intervals += 1
+    print("timebase %s: %d sample periods, %d corrected, %d slot intervals, %d coarse steps"
+          % (side, periods, corrected, intervals, steps))
 
 
 # cases that test.json does not state, each must be reached
@@ -173,6 +267,8 @@ def main():
         test = json.load(open(path))
         simulation(folder, status)
         logs = {side: read_log(os.path.join(folder, "%s.bil.log" % side)) for side in ("a", "b")}
+        for side in ("a", "b"):
+            timebase(side, logs[side])
         if test["name"] in CASES:
             CASES[test["name"]](test, logs)
     except Failed as failure:
