@@ -212,9 +212,9 @@ def case_coarse_with_hop(test, logs):
 
 def case_roles(test, logs):
     for side in ("a", "b"):
-        roles = {int(fields[0]) for _, _, fields in by_time(logs[side], "cfg")}
-        if roles != {1, 2}:
-            raise Failed("side %s did not run as leader and as follower" % side)
+        roles = [int(fields[0]) for _, _, fields in by_time(logs[side], "cfg")]
+        if 1 not in roles or 2 not in roles[roles.index(1):]:
+            raise Failed("side %s did not run as leader and then as follower" % side)
     print("case: both sides leaders, then both followers")
 
 
