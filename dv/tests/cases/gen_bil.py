@@ -409,7 +409,7 @@ TESTS = {
     "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
     "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 22.0, 14.0, 0, {}),
-    "bil-holdover": (t_holdover, "large", 77, 8, "a", 80.0, 0, 28.0, 8.0, 0, {}),
+    "bil-holdover": (t_holdover, "large", 77, 8, "a", 40.0, 0, 28.0, 8.0, 0, {}),
     "bil-bit-errors": (t_bit_errors, "large", 78, 8, "b", -50.0, -20, 22.0, 8.0, 0, {}),
     "bil-hop-one-side": (t_hop_one_side, "large", 79, 8, "a", 30.0, 0, 26.0, 8.0, 0, {"loss_count": 8}),
     "bil-role-conflict": (t_role_conflict, "large", 80, 8, "a", 20.0, 0, 14.0, 0, 0, {}),
