@@ -778,6 +778,405 @@ running 12 bits, a frame at hop 32 with every channel carried from hop 4, the wo
 timing, a clear of the lockout inside a frame taken in a ramp. The monitor counts per test (frames,
 drops, keepalives, records, suppressed and skipped records, resets, wakes) are printed with the result.
 
+Bilateral synchronization
+=========================
+
+Two processors of a bilateral user lock their slot grids through wci_bil, as the Washoe-CI interface
+specification gives in its section Bilateral synchronization (wci_bil). The two-processor tests run both processors of
+one build in one simulation, each on its own clock, joined by a model of the binaural radio. Each side
+writes an event log of its wci_bil. A bit-exact model of the unit replays each log and predicts its outputs,
+and a pair check compares the two logs with the lock and slot-error expectations of the test.
+
+Testbench
+---------
+
+The testbench (``dv/tb/bil``) is built from the parts of the top-level testbench with the same Verilator
+options, assertions and random initial state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Behaviour
+   * - Bench
+     - ``wci_tb_bil.sv``
+     - Sides a and b and the radio. The run ends when both programs have finished and fails on a watchdog
+       of simulated time (``+max_ms``). The shared cycle count of the testbench package follows side a
+   * - Side
+     - ``wci_tb_bil_side.sv``
+     - One wci_top with the PDM, TDM and APB models of the top-level testbench, an implant and an event log
+       writer on the ports of its wci_bil. The clock starts with the period given by the program, and the
+       program waits for absolute times in ps. The high and low phases of ``pdm_clk_o``, ``tdm_bclk_o``
+       and ``tdm_fsync_o`` are checked, and only the phase that contains c = 2001 may be one cycle longer
+       or shorter
+   * - Radio
+     - ``wci_tb_bil_radio.sv``
+     - Carries each bit of ``bin_tx_o`` to the other side. The strobe rises 150 ns after the edge that
+       ends the sender's link tick and stays high for 200 ns, and the data changes 120 ns before it. A
+       message that starts in a loss window is lost, and a bit whose strobe falls in a bit-error window
+       of its receiver is inverted
+   * - Implant
+     - ``wci_tb_bil_implant.sv``
+     - The implant model of the top-level testbench with its rules, keeping time on the link ticks of its
+       side and sending its back-telemetry answers from a sender of its own
+   * - Bench check
+     - ``check_bench.py``
+     - The simulation passed with no assertion and no testbench error, the timebase of both sides is
+       consistent with their corrections, and the case of the test was reached
+
+The radio is half-duplex. A message is carried only while its receiver has not been sending since the
+message began. A message that finds the receiver sending at its first bit is dropped whole. A message during
+which the receiver starts to send is cut at that bit, and the bits delivered before it stay delivered. The
+radio writes one line per message to ``radio.log`` with its start, sender, receiver, outcome (delivered,
+lost, deaf or cut) and the numbers of bits sent, delivered and inverted. It fails the test on an unknown
+level at ``bin_tx_o`` or ``bin_active_o``, on ``bin_tx_o`` high between messages, and on a loss or bit-error
+window that met no message or bit.
+
+A fine correction makes one link tick 31 or 33 cycles long, and the pulse rules of the implant are given in
+ticks. The bench implant therefore keeps time in 32 parts of a tick counted from the ``tick.link_bit`` cycles
+of its side, so a corrected tick still counts as one tick, and it counts a tick every 32 cycles in reset. It
+samples each bit half a tick after it changes. It fails when a tick is shorter than 31 or longer than 33 cycles,
+when no tick comes in the first cycle after the synchronized reset, and when ``link_active_o`` rises other
+than one cycle into a tick. The numbers of ticks of 31 and 33 cycles are printed with the result.
+
+``check_bench.py`` checks the timebase of each side from its sample, slot, fine and coarse lines. A sample
+period has 4,000 cycles, or 4,001 or 3,999 when it contains the first c = 2001 after a lengthening or
+shortening request, with at most one correction in a period. A coarse request must end at the next slot, or
+at the one after it when it comes between the boundary and the slot of a boundary period, and that slot must
+carry its k. No slot may carry a step that was not requested, and each slot interval must have hop + k
+samples.
+
+``dv/tests/cases/gen_bil.py`` writes, for each test, the program and the stimulus of each side, the radio
+settings (``radio.txt``) and ``test.json``. The leader runs at 64 MHz (15,625 ps) and the follower at the
+drift of the test, with the half period rounded to a whole number of fs. The release times are placed so
+that the follower has the phase error of the test at the leader's first message. Each side writes the hop
+and sleep count of CTL and the BIL block, commits them and then runs the standard setup of the top-level
+tests. The BIL block sets the role and the loss count, and for the follower the offset and a latency of 13
+cycles (the edge after the tick, 150 ns of radio, half a cycle on average to the next follower edge and two
+synchronizer edges). The other fields keep their reset values, so the loop runs at the reset gains. The
+scene is speech-shaped noise with a 180 Hz harmonic complex on both sides, four samples later on side b,
+and silent while a side is put to sleep. A reset is followed by a write in the first cycle after the
+synchronizer releases, its read-back and then the whole configuration again. A hop or role change is a write of its
+block and a commit.
+
+Event log
+---------
+
+The event log writer (``dv/unit/bil/wci_bil_logger.sv``) is shared by the unit test and the two-processor
+bench. It samples the ports of wci_bil at the falling edge of the ungated clock. Each line starts with the
+number of rising clock edges and the time of the last one in ps, followed by its kind and fields, and
+several lines can share a cycle. The first six kinds are the inputs of the reference model and the other
+six are the outputs it predicts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Fields
+     - Written
+   * - ``reset``
+     - 1 or 0
+     - 1 when ``rst_ni`` falls, 0 in the first cycle out of reset
+   * - ``cfg``
+     - role, interval, offset, latency, lock_window, unlock_window, kp_shift, ki_shift, lock_count,
+       loss_count, hop
+     - In the first cycle out of reset and when the committed block or ``tick.hop`` changes
+   * - ``slot``
+     - ``timebase.coarse``, ``tick.hop``
+     - In a ``tick.slot`` cycle
+   * - ``sample``
+     - None
+     - In a ``tick.sample`` cycle
+   * - ``bit``
+     - Data, position
+     - For a received bit. The writer counts the position from the slot and sample strobes, and gives -1
+       before the first slot
+   * - ``stim``
+     - stimulating, lockout, asleep
+     - In the first cycle out of reset and on a change
+   * - ``fine``
+     - +1 for a lengthening, -1 for a shortening
+     - For ``steer.fine``
+   * - ``coarse``
+     - k
+     - For ``steer.coarse``
+   * - ``event``
+     - lock, unlock, conflict, mismatch or discard
+     - For the event strobe
+   * - ``status``
+     - locked, phase_error, freq
+     - In the first cycle out of reset and on a change
+   * - ``peer``
+     - valid, role, hop, slot, status
+     - On a change
+   * - ``tx``
+     - Position of the start tick, the bits
+     - After the last bit of a sent message
+
+Reference model
+---------------
+
+``dv/model/wci_bil_model.py`` replays one log in cycle order, in segments between resets. It rebuilds the
+timebase from the sample and slot lines, with sample periods of 3,999 to 4,001 cycles, and the nominal cycle
+number of each cycle. It runs the receiver, the sender and the loop of the specification bit-exact on the
+inputs and gives each predicted output a window of cycles from the tick that decides it. The logged outputs
+of a stream must match its predictions in value and order, each inside its window. A prediction whose
+window ends after the log counts as unsettled instead of missing. A log also fails when a bit position
+disagrees with the slot and sample lines, when a status or peer line repeats the one before, when the first
+status is not 0 0 0 in the first cycle out of reset, or when it has no input line. The readings of the
+model where the specification leaves a choice are listed at the head of ``dv/model/check_bil.py``.
+
+``check_bil.py --unit <log>`` checks one log, as the unit test does. ``check_bil.py --pair <folder>``
+checks a two-processor test from its ``test.json`` and the logs ``a.bil.log`` and ``b.bil.log``. It fails on
+an unknown key of ``test.json`` or of its ``expect`` object, on a disturbance of unknown kind, and on a log
+whose first role, hop, offset or latency differs from ``test.json``. It replays both logs and then checks
+the expectations below. The lock time runs from the last bit of the follower's first steering message to its
+first lock event after it. The slot error of a follower slot is its distance to the nearest leader slot in
+follower cycles, less 32 times the offset, taken from the first lock on. Slots inside an ``unlocked_ok``
+window and slots within half a leader slot interval of the end of the leader's log are not compared. The
+lock time and the largest slot error are printed on ``FIGURE`` lines and are bounded only by the keys
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Key of ``expect``
+     - Passes when
+   * - ``lock_within_ms``
+     - The lock time is at most this many ms
+   * - ``locked_error_cycles``
+     - At least one follower slot is compared and none has a slot error above this many cycles
+   * - ``unlocked_ok``
+     - A list of [from_ps, to_ps] windows whose follower slots are not compared
+   * - ``stays_locked``
+     - The follower locks and has no unlock event after its first lock (false expects one)
+   * - ``relock``
+     - The follower loses lock at least once, by an unlock or a reset while locked, and locks again after
+       each loss (false expects the last loss to stay)
+   * - ``events``
+     - Each event listed for a side occurs on that side at least once
+   * - ``no_events``
+     - No event listed for a side occurs on that side
+   * - ``coarse_min``
+     - The follower logs at least this many coarse requests
+
+``make test-bil-model`` (``dv/model/test_bil_model.py``) checks the model and the pair check against an
+independent simulation of two processors, without RTL. The simulation is event-driven on a ps timeline and
+has a separate message coding, with the CRC computed by polynomial division, a timebase with both
+corrections, and the radio latency of the bench. It places each output a random number of cycles after the
+sample or tick that decides it, inside the window that the specification allows, and writes both logs and
+``test.json`` in the formats above. The leader clock is 15,625 ps and the follower clock 15,626.5625 ps, so
+the crystals are 100 ppm apart, and the follower latency is 13 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Passes when
+   * - Coding
+     - The CRC of the string 123456789 is 0x29B1 by division and by ``binascii``, the model's coding equals
+       the reference coding over 2,000 random messages, and both reject each of them with one bit inverted
+   * - Sweep
+     - At hop 4 and at hop 32 the follower locks from each of 14 initial phases, 8 spread over the slot
+       interval and 6 with a first error of -2,010, -1,990, -1,000, 1,000, 1,990 and 2,010 cycles around the
+       coarse limit
+   * - Lock
+     - For the slowest phase of each sweep and the phase with the largest slot error after lock, the model
+       replays both logs, the lock comes within 300 ms of the first valid message, and the pair check passes
+       a slot error of at most 32 cycles, no unlock, and no conflict, mismatch or discard
+   * - Scenarios
+     - The model replays both logs and the pair check passes for four runs: one at hop 8 with offset 40,
+       interval 2, a loss of messages and bit errors at both sides, a leader reset at hop 4, two leaders at
+       different hops, and a hop change from 4 to 16 on the leader first and then on the follower
+   * - Log mutants
+     - Each of 10 changes to a passing log fails the replay: a fine request of the wrong sign, a lock or
+       unlock event removed, a tx bit inverted on either side, a coarse request 40 cycles late, a wrong peer
+       slot, a frequency word off by one, an extra discard and a received bit removed
+   * - Broken inputs
+     - An empty log, a line with an extra field, a log without inputs, an unknown ``expect`` key, a lock
+       time above ``lock_within_ms``, ``relock`` without a loss of lock and a missing log each fail
+
+A run of ``make test-bil-model`` passed all its checks. All initial phases of both sweeps locked, and the
+10 log mutants were caught. The sweep locked after 1.75 to 212.00 ms at hop 4 and after 74 to 178 ms at hop
+32. The lock cases gave the figures below, with the lock time counted from the first valid message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Lock time (ms)
+     - Largest slot error after lock (cycles)
+     - Follower slots compared
+   * - Hop 4, slowest phase
+     - 212.00
+     - 12.2
+     - 239
+   * - Hop 4, widest phase
+     - 46.25
+     - 25.7
+     - 239
+   * - Hop 32, slowest phase
+     - 178.00
+     - 14.2
+     - 29
+   * - Hop 32, widest phase
+     - 172.00
+     - 14.6
+     - 29
+
+Tests
+-----
+
+``make test-bil-<name>`` generates the test, runs the simulation, and then runs ``check_bench.py`` and
+``check_bil.py --pair``, and it fails when either check fails. A test passes only when the simulation
+finished with no assertion or testbench error, which includes the implant rules and pin phases of both sides
+and the radio checks, the bench check passed, and the model replayed both logs without a mismatch and met
+the expectations of ``test.json``. The 13 tests of ``dv/tb/bil.mk`` below run in ``make test``, on a binary
+with coverage whose data are merged with those of the other tests. ``make bil-full`` runs the two lock tests
+of 300 ms on a binary without coverage, outside ``make test``.
+
+Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
+from the first lock on, no unlock after the first lock, no conflict or mismatch on either side, and no lock
+or unlock at the leader. The leader is side a unless stated, the drift is that of the follower's clock, and
+the error is the follower's phase error at the leader's first message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build, hop, length
+     - Setup
+     - Must show
+   * - lock-hop4
+     - large, 4, 24 ms
+     - +40 ppm, error -7,850 cycles, so that a coarse step of 2 samples leaves about 150 cycles
+     - Lock within 16 ms, at least one coarse step
+   * - lock-hop32
+     - large, 32, 46 ms
+     - -40 ppm, error 40,100 cycles, so that a coarse step of 10 samples leaves about 100 cycles
+     - Lock within 40 ms, at least one coarse step
+   * - lock-full-hop4 (``bil-full``)
+     - large, 4, 300 ms
+     - -100 ppm, error -2,010 cycles, just past the coarse limit
+     - Lock within 295 ms, at least one coarse step
+   * - lock-full-hop32 (``bil-full``)
+     - large, 32, 300 ms
+     - -100 ppm, error -2,050 cycles
+     - Lock within 295 ms, at least one coarse step
+   * - hold-offset0
+     - large, 8, 22 ms
+     - +30 ppm, offset 0, error 5 cycles
+     - Lock within 8 ms
+   * - hold-offset
+     - small, 16, 22 ms
+     - Leader b, -60 ppm, offset 45 ticks, error -8 cycles
+     - Lock within 14 ms
+   * - holdover
+     - large, 8, 28 ms
+     - +40 ppm, error 6 cycles. The messages that start from 15 to 20 ms are lost, which is ten slots,
+       more than interval + 1 and fewer than the loss count
+     - Lock within 8 ms and a slot error within 32 cycles through the holdover. The follower must have at
+       least interval + 1 slots without a message in the window and be locked at the first of them
+   * - bit-errors
+     - large, 8, 22 ms
+     - Leader b, -50 ppm, offset -20 ticks, error -9 cycles. The bits received by the follower from 12 to
+       13.6 ms are inverted
+     - Lock within 8 ms, a discard at the follower
+   * - hop-one-side
+     - large, 8, 26 ms
+     - +30 ppm, error 4 cycles, loss count 8. The follower commits hop 12 at 0.4 of a frame after the
+       leader's slot 24, where the two grids keep the messages apart
+     - Only a lock within 8 ms, a slot error within 32 cycles up to the change, a mismatch on both sides,
+       an unlock at the follower and no conflict. The follower must take hop 12
+   * - role-conflict
+     - large, 8, 14 ms
+     - Both sides leaders, +20 ppm on side b, grids 3,000 cycles apart. Both sides become followers at 0.3
+       of a frame after slot 12 of side a
+     - Only a conflict on both sides and no lock or mismatch on either. Each side must run as leader and
+       then as follower
+   * - hop-both
+     - large, 8, 26 ms
+     - -30 ppm, error -5 cycles. Both sides commit hop 16 at 0.4 of a frame after the leader's slot 30
+     - Lock within 8 ms. Both sides must take hop 16
+   * - hop-both-coarse
+     - large, 8, 30 ms
+     - +30 ppm, error 8,200 cycles. The leader's first message arrives a quarter frame after the follower's
+       first slot and requests a coarse step in that slot interval, whose boundary also commits hop 16 on
+       both sides
+     - Lock within 24 ms, at least one coarse step. A slot must end the coarse step and start hop 16
+   * - reset-leader
+     - large, 8, 46 ms
+     - +40 ppm, error 7 cycles, loss count 8. The leader is reset at 0.7 of a frame after its slot 30 and
+       released so that its new grid lies 150 cycles after the old one, after about 6 ms without a message
+     - Lock within 8 ms, then an unlock and a new lock at the follower, with the slot error not compared
+       for 26 ms from the reset. The leader must be reset
+   * - reset-follower
+     - large, 8, 40 ms
+     - Leader b, -40 ppm, offset 30 ticks, error -6 cycles. The follower is reset half a frame after its
+       slot 24 and released so that it needs a coarse step of one sample and 120 cycles of fine steering
+     - Lock within 8 ms, a new lock after the reset, at least one coarse step, with the slot error not
+       compared for 28 ms from the reset. The follower must be reset
+   * - sleep-one-side
+     - large, 8, 36 ms
+     - +50 ppm, error 5 cycles, sleep after 160 quiet samples. The follower's scene is silent from 8 to 30
+       ms
+     - Lock within 8 ms. The follower must fall asleep while locked
+
+``make test-bil-lock-hop4 test-bil-hop-one-side JOBS=2`` passed both tests with the figures below. In
+lock-hop4 the follower made one coarse step and 146 fine corrections. During its acquisition the radio
+dropped one message of side a whole and cut one of side b after 5 bits, which side a discarded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Lock time (ms)
+     - Largest slot error after lock (cycles)
+     - Follower slots compared
+   * - lock-hop4
+     - 10.251
+     - 15.5
+     - 50
+   * - hop-one-side
+     - 3.502
+     - 7.1
+     - 17
+
+Limits
+------
+
+The radio drops a message whole only when the receiver is sending at its first bit. When the receiver starts
+to send later, the bits before that start stay delivered, and the receiver gets a short burst that it
+discards. The radio has a fixed latency and fixed strobe timing, so the synchronizer sees no jitter between
+bits. Both sides of a test use the same build.
+
+The lock tests of ``make test`` run at a drift of 40 ppm and leave 100 to 150 cycles of fine acquisition
+after the coarse step, so their bounds are 16 ms at hop 4 and 40 ms at hop 32. The worst case of the 300 ms
+target, a drift of 100 ppm with an error near the coarse limit, is reached on the RTL only by
+``make bil-full``, in which lock-full-hop32 locked after 278 ms. The bound of both full tests is 295 ms.
+Both hop 32 tests lock late in their runs, so lock-hop32 compares only 8 follower slots after lock and
+lock-full-hop32 only 9.
+
+holdover runs the follower at 40 ppm. At 80 ppm the slot error during the holdover came to 31.9 cycles
+against the bound of 32, because at the reset gains the integral has learnt the drift only slowly when the
+messages stop. The unit scenarios commit shifts of 8 and 13 unless they set their own, so the reset gains of
+6 and 12 run on the RTL only in the two-processor tests.
+
+The simulation of ``test-bil-model`` is independent of the model in its code but not in its reading of the
+specification, because the two were written together. A misreading that both share would not show.
+
+The bench runs no top-level reference model on either side. The forward link and the stimulation under
+corrections are checked in the two-processor tests only by the implant rules and the pin phases, and the
+coarse step of the top-level model is used by no test (see Unit tests).
+
+``check_bench.py`` accepts a coarse request logged in the boundary cycle itself at either of the two slots
+that follow it.
+
+``wci_tb_bil_implant.sv`` is a copy of the implant model of the top-level testbench
+(``dv/tb/wci_tb_implant.sv``) with the changes described under Testbench, so a change of the implant rules
+must be made in both. The two are being merged into one model.
+
 Unit tests
 ==========
 
