@@ -1233,7 +1233,10 @@ state, and their coverage is merged with that of the top-level tests.
      - both
      - The model in ``sel_cases.py``
      - Ties, masks, all-channel mode, zero-crossing filters on two tones, a coefficient write in the
-       commit cycle, reset in mid-frame with a table read in the first cycle after it
+       commit cycle, reset in mid-frame with a table read in the first cycle after it. The hop follows the
+       commits, and slot intervals lengthened by coarse steps of 4 samples at hop 8 and 31 at hop 32 put
+       crossings before, at and after the frame period, some at stamps that would wrap below it in 12 bits.
+       Only the crossings inside the frame period may be kept
    * - wci_map
      - both
      - The model in ``map_cases.py``
@@ -1250,7 +1253,9 @@ state, and their coverage is merged with that of the top-level tests.
        the new rule), the case of the record-path design review, a FIFO filled by ``pulse_ready`` held
        low for up to 90,000 cycles, and a clear_lockout in mid-frame during a ramp. Every frame is
        pulled with one of four patterns (every cycle, short stalls, long stalls, a long hold after the
-       take), and a record on ``pulse_o`` must not change while it waits
+       take), and a record on ``pulse_o`` must not change while it waits. Coarse steps at hop 4 and 32 with
+       carried channels (coarse4, coarse32), steps with hop changes in both directions (coarse_hop), steps
+       after and on a drop and while asleep (coarse_drop), and fine corrections in each sample (fine)
    * - wci_link
      - both
      - ``link_model.py``, frames decoded from the wire
@@ -1262,7 +1267,46 @@ state, and their coverage is merged with that of the top-level tests.
        checked against the register packages
      - Access in the first cycle after reset, byte strobes, table owners of different latency, commit
        at the boundary, hop clamp, sleep and wake, clear and event in one cycle, reset while a table
-       read waits
+       read waits. Fine corrections requested at c = 2000, at c = 2001 and while one waits, coarse steps
+       requested around the boundary and the slot, across a hop change and at random, with the strobes
+       of each sample period and the link ticks of each slot interval counted. The BIL status fields and
+       their sign extension, BIL_DISCARD up to saturation, the BIL interrupts, and the radio synchronizer
+       with a strobe high at reset release. The header check covers all register blocks of the package
+       and all interrupt bits
+   * - wci_bil
+     - both
+     - The reference model of bilateral synchronization on the event log of the unit (``check_bil.py
+       --unit``)
+     - Bursts of the wrong length, sync word or CRC and bursts split or joined by their gaps, at a
+       follower and a leader (rx_errors). Errors at and around plus and minus half a frame and several
+       frames away (wrap), and on and just past the coarse limit at hop 4, 32 and 5, so that k reaches 1 and
+       hop - 1 (coarse_ends). Acquisition from more than a sample away at 40 ppm, a phase jump past the
+       unlock window and a leader reset (lock), a saturated loop with the integral frozen (saturation),
+       short and long silences and messages that do not steer (holdover), valid messages with the own role
+       or another hop (conflict), start ticks with the offset at both clamps, intervals above 1 and skipped
+       opportunities (sending), role changes while a message is sent, a burst is open or a step is pending,
+       role 3 and a reset (role_change), and the edges of the burst and step rules (edges)
+
+The wci_stim testbench drives ``timebase_i``, lengthens the slot interval of a step by its coarse samples
+and holds or skips cycle 2001 of a corrected sample period. The handoff cycles of the frames that wci_link
+takes as they come, the previous pulse of the checker after each window update and the numbers of
+lengthened and shortened sample periods are compared with the model. The generator of the coarse cases
+requires that each coarse step changes the records when k is ignored, and in coarse_hop that the records of
+a step with a hop change differ from those of a shift by the slot-to-slot interval. Where the old window
+runs past the next epoch, that shift must also put a pulse among those of the frame before while its
+checker finds no violation, as in the hop-change case of the Design review (section Record path of
+wci_stim). The cases coarse4, coarse32, coarse_hop, coarse_drop and fine must have no violation and timed
+handoffs in at least five frames. The scheduler and checker of the top-level model
+(``dv/model/wci_units.py``) take the same step, 0 by default, and move the epoch by 125 ticks for each of
+its samples on top of the new window. No top-level test gives a step other than 0, because a single
+processor does not steer.
+
+The wci_bil testbench (``dv/unit/bil/tb_bil.sv``) runs the timebase of wci_ctl around the unit, with the
+fine and coarse corrections that the unit requests, so the loop is closed. The scenarios of ``bil_test.py``
+place commits, stimulation status, received bits and resets at absolute cycles or after the unit's slots
+and boundaries, and hold no expected value. The testbench fails when ``bin_tx_o`` or ``bin_active_o``
+changes after a cycle without a link tick, when ``bin_tx_o`` is high between messages, when a steer request
+or a status event is high for two cycles, and when ``busy_o`` is high with the role off outside a commit.
 
 Note that this deviates from keeping one transaction-level reference model and giving a testbench only
 to the hardest units. Each unit model is written from the unit's section of the interface
