@@ -1366,6 +1366,49 @@ simulates at about half the speed of the large one.
      - stim-clear-ramp (17), irq-fft-overflow (16), stim-worst-frame (15), stim-kept-interval (15),
        stim-hop-change (14), irq-image-error (7)
 
+The times of test-ctl, test-sel and test-stim above were measured before their cases of bilateral
+synchronization were added and have not been measured since.
+
+The tests of bilateral synchronization are not in ``SUITE_ORDER``, so they start ahead of the listed
+runs. Their binaries (``bil-top-large`` and ``bil-top-small`` in the build folder) are built by the suite
+make itself, not with the top-level binaries, so a failed build fails only the tests of the two-processor
+bench. The times below are user and system time from ``/usr/bin/time`` on the 8-core machine, shared with
+other work at a load average of 9 to 12. ``test-bil-model`` and ``test-bil`` ran at the same time, then the
+large binary was built alone, and then the two simulations ran side by side. The small binary, the other
+eleven bilateral runs and ``make bil-full`` were not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Measured with
+     - CPU time (s)
+     - Wall time (s)
+   * - test-bil-model
+     - ``make test-bil-model``
+     - 19
+     - 23
+   * - test-bil, both builds compiled, ten scenarios each
+     - ``make JOBS=2 test-bil``
+     - 76
+     - 61
+   * - Large binary of the two-processor bench
+     - ``make JOBS=2 <folder>/bil-top-large/Vwci_tb_bil``
+     - 133
+     - 87
+   * - lock-hop4, 24 ms simulated, generator included
+     - ``make JOBS=2 <folder>/bil-lock-hop4/sim.status``
+     - 122
+     - 123
+   * - hop-one-side, 26 ms simulated, generator included
+     - ``make JOBS=2 <folder>/bil-hop-one-side/sim.status``
+     - 128
+     - 129
+   * - Checks of both tests after their simulations
+     - ``make test-bil-lock-hop4 test-bil-hop-one-side JOBS=2``
+     - 0.7
+     - 1.0
+
 Run lengths
 -----------
 
@@ -1466,6 +1509,12 @@ the data files of all tests together are the same before and after.
      - 57,707,812
      - 1523
      - 1316
+
+The programs of the bilateral tests in ``make test`` end 14 to 46 ms after the start, and the watchdog
+limits of ``dv/tb/bil.mk`` lie 14 to 20 ms beyond them. The two processors of the bench simulated about
+26,000 cycles per second together, 1.54 million cycles on each side of lock-hop4 in 120 s of CPU time and
+1.66 million on each side of hop-one-side in 126 s (the Verilator reports of the runs above). The two lock
+runs of ``make bil-full`` simulate 300 ms each on a binary without coverage, outside ``make test``.
 
 Limits
 ======
