@@ -50,6 +50,11 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
   and an independent checker at the handoff ramps stimulation down to a lockout on a violation.
 - Forward framer with CRC-16-CCITT on a fixed slot grid, counted drops, keepalives, and a back-telemetry
   receiver with bounded re-requests and electrode-fault feedback.
+- Bilateral synchronization (wci_bil): a follower processor locks its slot grid to a leader's plus an
+  interaural offset through 42-bit messages over a binaural radio port. Fine corrections of one cycle
+  per sample and coarse steps of whole samples keep every tick of every sample, a proportional-integral
+  loop with shift gains freezes its integral while saturated, and lock, holdover, loss, role conflict
+  and hop mismatch have status bits and interrupts. With the role off the unit gets no clock edge.
 - APB4 registers with shadow copies and a commit at the frame boundary, double-buffered tables, one
   clock gate per unit, sleep on silence and one interrupt.
 - Two builds from one RTL: large (`rtl/wci_large.f`) and small (`rtl/wci_small.f`, one microphone,
@@ -73,27 +78,30 @@ bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy.
 
 The release targets run outside CI: `make synth` (the whole block), `make pnr` (the layout of every
 unit of both builds, each checked by `make pnr-report`), `make gl-test` and `make gl-reset` (the synthesized netlist), and
-`make activity-full` (the 0.5 s activity workload). They need the OpenROAD flow scripts (`FLOW_HOME`,
+`make activity-full` (the 0.5 s activity workload) and `make bil-full` (the two 300 ms lock runs of
+bilateral synchronization). They need the OpenROAD flow scripts (`FLOW_HOME`,
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
 
-The block has about 154,000 cells, past the 40,000 cells up to which a block is laid out whole, so it is
+The block has about 164,000 cells, past the 40,000 cells up to which a block is laid out whole, so it is
 laid out unit by unit from one `syn/config.mk` and `syn/constraint.sdc`. The paths between units are
 timed by `make synth` of the whole block.
 
 ## Status
 
-Release 1.0. Every feature above is in the RTL, the small build with the sizes and options of its list
-item, every test passes, and every unit of both builds has a passing layout. The specification bounds
-the record timing of wci_stim over its legal settings, and the top-level tests measure the worst cases
-against those bounds. The known issues below are limits of the tests, of the measurements and of the
-sign-off runs. None of them is a missing feature, a loss or corruption of data, or a hang.
+Release 1.0 with bilateral synchronization, the first feature after it. Every feature above is in the
+RTL, the small build with the sizes and options of its list item, every test passes, and every unit of
+both builds has a passing layout. The latency and activity targets are measured on a single processor,
+and not yet on a follower. The specification bounds the record timing of wci_stim over its legal
+settings, and the top-level tests measure the worst cases against those bounds. The known issues below
+are limits of the tests, of the measurements and of the sign-off runs. None of them is a missing feature,
+a loss or corruption of data, or a hang.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 64 of 64 passed in the last recorded `.ci/run` on a clean clone (12 unit tests, 47 top-level tests, 5 gates-open comparisons) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 79 of 79 passed in the last recorded `.ci/run` on a clean clone (13 unit tests, 47 top-level tests, 5 gates-open comparisons, 13 two-processor tests and the self-test of the bil model) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400 | `test-top-latency`, `test-top-latency-all-channel` |
@@ -102,21 +110,25 @@ sign-off runs. None of them is a missing feature, a loss or corruption of data, 
 | Enabled flop-cycles, same workload and basis over 80 ms | | 1.47 % (9.25 % with gated rows counted at their parent clock) | `test-top-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
-| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.18 ns large, +3.85 ns small | `synth` |
-| Cells, flops and area, large build | | 153,809 cells, 25,210 flops, 2.67 mm2 plus 0.78 mm2 of SRAM | `synth` |
-| Cells and flops, small build | | 154,978 cells, 32,645 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
+| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.09 ns large, +3.95 ns small | `synth` |
+| Cells, flops and area, large build | | 164,170 cells, 25,800 flops, 2.82 mm2 plus 0.78 mm2 of SRAM | `synth` |
+| Cells and flops, small build | | 164,087 cells, 33,228 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 12 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.152 ns (wci_tree, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft is the layout of the large build, whose netlist `synth SYN_TOP=wci_fft` writes byte for byte in both builds (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL, and so does telemetry in both builds (telemetry sets electrode faults, and the 3 fault changes of the RTL run were replayed) | `gl-test`, `gl-test GL_BUILD=small`, `gl-test GL_TEST=telemetry` (both builds) |
-| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,000 cycles after release | `gl-reset` |
-| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 99.6 % of branches, 11 of 11 cover points | `coverage` |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL. telemetry, which passed in both builds on the netlists of release 1.0, was not run on them | `gl-test`, `gl-test GL_BUILD=small` |
+| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
+| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 22 of 22 cover points (wci_bil 99.7 % of lines and 92.6 % of branches) | `coverage` |
 | Mutants | 30 rows, 15 of them control, at most two waived | 26 killed, 2 waived as proven equivalent, 2 equivalent survivors (m32, m33) listed as known issues | `mutants` |
-| Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens) | proved | 4 of 4 proved by k-induction | `formal` |
+| Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections) | proved | 5 of 5 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
 | Early exit never changes a tree path: the bit-serial result equals a full-width compare | never broken | in every top-level test every vote equals the reference model's traversal, whose bit-serial compare is checked against the full-width compare. corner-threshold-equal has frames with every compare equal in all 12 bits on both signs | `test` (`test-top-corner-threshold-equal`) |
 | Reset in mid-traffic, with an access in the first cycle after it ends | passes | reset, reset-small and dr5-reset-hop4 pass. Every reset falls while the implant holds pulses due after it, and the first write completes without error two cycles after the release | `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
-| Forward link bits on the 2 Mb/s grid (32 cycles a bit), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests | `test` |
+| Forward link bits on the 2 Mb/s grid (32 cycles a bit, or 31 or 33 for the one bit of a sample with a fine correction), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests and of both sides of the two-processor tests | `test` |
+| Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 212 ms at hop 4 and 278 ms at hop 32 on the RTL. The model against an independent simulation gives 212 and 46 ms at hop 4 (slowest and widest initial phase) and 178 and 172 ms at hop 32 | `bil-full`, `test-bil-model` |
+| Follower slots once locked, against the leader's slots plus the offset | within 32 cycles | at most 17.4 cycles over the 12 two-processor tests that lock (holdover at 40 ppm), and at most 25.7 cycles in the model's self-test | `test` (`test-bil-*`), `test-bil-model` |
+| Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
+| Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 1,189 s (20 minutes) on an idle 8-core machine, of which 12 minutes are `make test`, 1 minute `make formal` and 7 minutes `make mutants`. 2,831 s (47 minutes) beside up to four layouts, with the run at the lowest scheduling priority | `.ci/run` |
 
 ## Known issues
@@ -144,5 +156,14 @@ sign-off runs. None of them is a missing feature, a loss or corruption of data, 
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
+| Mutant m44 survives | It sets the count of slots without a steering message to 255 instead of 0 when the role changes. The unit is then unlocked with a zero integral and frequency word, so the holdover it enters early sets W to I = 0 and the loss check needs lock, and no output differs. The survivor is equivalent by this reasoning, not by a proof, and the two waivers allowed are taken |
+| The slot error during holdover shortly after lock comes close to the 32-cycle bound at large crystal offsets | At the reset gains the integral has learnt only part of the drift when messages stop soon after lock. At 80 ppm the holdover test gave 31.9 cycles, so it runs at 40 ppm (17.4 cycles). No test loses messages at 100 ppm |
+| The two 300 ms lock runs are outside `make test` | Each takes about 16 minutes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and `make bil-full` runs the worst case. lock-full-hop32 locked in 278 ms against 300 ms |
+| The two-processor bench compares no frame with the top-level reference model | Stimulation and the forward link under corrections are checked by both implant models, the pin-phase and timebase checks of the bench and the stim and sel unit tests with coarse steps, and the bil corrections against their bit-exact model |
+| The follower's latency and activity are not yet measured | The two-processor bench has no latency or activity check. Both units on the follower's path, the timebase and wci_stim, keep their per-step costs, and wci_bil adds 294 flops that are clocked in sample, slot and message cycles |
+| The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
+| No proof bounds the coarse step k at 62 | The stim and checker proofs assume k of at most 62 at a slot, and the timebase proof leaves the request free. wci_bil asks only for k below the hop, which its simulation assertion checks |
+| The cover task of the timebase proof starts from any state that meets the proved properties, not from reset | Each correction case is thousands of cycles from reset, so the covers show that the cases are consistent with the invariants, not that they are reached from reset |
+| The wci_bil unit scenarios run at the gain shifts 8 and 13 unless they set their own | The reset gains 6 and 12 run on the RTL only in the two-processor tests |
 
 What was not run for this release is listed in Washoe-CI implementation, section Not run.
