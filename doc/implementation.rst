@@ -27,7 +27,7 @@ expands the nested lists into ``VERILOG_FILES`` and turns the ``+incdir+`` entri
      - ``-noabc``
      - without it Yosys maps adders to slow ripple chains
    * - ``SYNTH_KEEP_MODULES``
-     - the twelve units below ``wci_top``
+     - the thirteen units below ``wci_top``
      - area and flops are reported per unit
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS``, ``ADDITIONAL_*_LIBS``
      - ``RM_IHPSG13_1P_256x48_c2_bm_bist``, ``RM_IHPSG13_1P_512x32_c2_bm_bist``
@@ -184,12 +184,12 @@ minimum and maximum delay.
      - 7.8 ns in
      - 0 ns in
      - sampled tens of cycles after they settle, half the period left to the pad side
-   * - ``pdm_clk_o``, ``tdm_bclk_o``, ``tdm_fsync_o``, ``link_data_o``, ``link_active_o``, ``irq_o``,
-       ``status_*``
+   * - ``pdm_clk_o``, ``tdm_bclk_o``, ``tdm_fsync_o``, ``link_data_o``, ``link_active_o``, ``bin_tx_o``,
+       ``bin_active_o``, ``irq_o``, ``status_*``
      - 7.8 ns out
      - 0 ns out
-     - change at most once per PDM edge or link bit
-   * - ``bt_strobe_i``, ``bt_data_i``
+     - change at most once per PDM edge, link bit or radio bit
+   * - ``bt_strobe_i``, ``bt_data_i``, ``bin_strobe_i``, ``bin_data_i``
      - 5 ns max delay to the synchronizer, hold not timed
      - 0 ns in
      - asynchronous
@@ -198,11 +198,11 @@ minimum and maximum delay.
      - false path
      - asynchronous assertion, release retimed by ``wci_reset_sync``
 
-The back-telemetry pins enter one two-stage synchronizer together. The 5 ns limit keeps both routes short,
-so their skew stays far below one bit time.
+The two back-telemetry pins enter one two-stage synchronizer together, and so do the two radio pins. The
+5 ns limit keeps these routes short, so the skew within each pair stays far below one bit time.
 
-When a unit is synthesized or laid out alone, every input except ``clk_i``, ``rst_ni`` and the
-back-telemetry pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum of 0.2 ns, and every
+When a unit is synthesized or laid out alone, every input except ``clk_i``, ``rst_ni``, the
+back-telemetry pins and the radio pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum of 0.2 ns, and every
 output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly every unit output comes
 from a flop and the top adds only wiring, so 30 % covers the far side. A combinational path through a unit
 (``busy_o`` from a tick strobe, for example) keeps 40 % of the period. Paths between units are timed
@@ -217,9 +217,9 @@ Results
 =======
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
-above. All figures change with the RTL and are renewed by running the target again. The figures below
-were taken in a clone of the repository whose RTL and flow files equal those of the current tree, after
-the effective period of ``wci_stim`` was registered.
+above. All figures change with the RTL and are renewed by running the target again. The synthesis
+figures of the whole block and of ``wci_bil`` alone were taken in a copy of the repository at commit
+438290c, whose ``rtl/`` and ``syn/`` folders equal those of the current tree.
 
 Large build
 -----------
@@ -231,25 +231,25 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 153,809
+     - 164,170
      - ``make synth``
    * - Area, standard cells
-     - 2.67 mm²
+     - 2.82 mm²
      - ``make synth``
    * - Area, SRAM macros (2 x 256x48, 8 x 512x32)
      - 0.78 mm²
      - ``make synth``
    * - Flops
-     - 25,210
+     - 25,800
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
-     - 551
+     - 567
      - ``make synth``
    * - Worst setup slack, slow corner
-     - +3.177 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
+     - +3.092 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
      - ``make synth``
    * - Worst register-to-register slack, slow corner
-     - +3.895 ns (FFT buffer SRAM to the event flag of ``wci_fft``)
+     - +3.872 ns (FFT buffer SRAM to the event flag of ``wci_fft``)
      - ``make synth``
    * - Total negative slack, slow corner
      - 0 ns
@@ -275,25 +275,32 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 154,978
+     - 164,087
+     - ``make synth SYN_BUILD=small``
+   * - Area, standard cells
+     - 3.13 mm²
+     - ``make synth SYN_BUILD=small``
+   * - Area, SRAM macros (2 x 256x48)
+     - 0.14 mm²
      - ``make synth SYN_BUILD=small``
    * - Flops
-     - 32,645
+     - 33,228
      - ``make synth SYN_BUILD=small``
    * - Clock gates
-     - 981
-     - ``make synth SYN_BUILD=small``
-   * - SRAM macros
-     - 2 x 256x48
+     - 997
      - ``make synth SYN_BUILD=small``
    * - Worst setup slack, slow corner
-     - +3.854 ns (``pdm_data_i`` to a CIC integrator)
+     - +3.946 ns (``pdm_data_i`` to a CIC integrator)
      - ``make synth SYN_BUILD=small``
    * - Worst register-to-register slack, slow corner
-     - +4.149 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
+     - +4.194 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
+     - ``make synth SYN_BUILD=small``
+   * - Total negative slack, slow corner
+     - 0 ns
      - ``make synth SYN_BUILD=small``
 
-The small build has more flops than the large one, because its tree images are kept in flops.
+The small build has more flops and more standard-cell area than the large one, because its tree images
+are kept in flops.
 
 Flops per unit
 --------------
@@ -313,13 +320,13 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - Behind a local gate
      - Area (µm²)
    * - ``wci_ctl``
-     - 2,048
-     - 1,782
-     - 153,049
+     - 2,281
+     - 1,974
+     - 168,317
    * - ``wci_pdm``
      - 2,613
      - 1,564
-     - 269,142
+     - 263,544
    * - ``wci_fe``
      - 809
      - 0
@@ -327,19 +334,19 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_fft``
      - 3,117
      - 2,560
-     - 451,994
+     - 449,523
    * - ``wci_env``
      - 3,464
      - 1,950
-     - 372,023
+     - 373,971
    * - ``wci_feat``
      - 952
      - 0
-     - 198,918
+     - 199,205
    * - ``wci_tree``
      - 1,119
      - 0
-     - 794,668
+     - 795,009
    * - ``wci_arb``
      - 165
      - 0
@@ -347,26 +354,30 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_sel``
      - 1,809
      - 720
-     - 192,228
+     - 191,466
    * - ``wci_map``
      - 5,782
      - 5,276
-     - 430,529
+     - 426,722
    * - ``wci_stim``
-     - 2,587
+     - 2,650
      - 0
-     - 347,196
+     - 433,493
    * - ``wci_link``
      - 742
      - 0
      - 65,372
+   * - ``wci_bil``
+     - 294
+     - 0
+     - 56,382
    * - top level (``wci_reset_sync``)
      - 3
      - 0
      - 
    * - total
-     - 25,210
-     - 13,852
+     - 25,800
+     - 14,044
      -
 
 Units alone
@@ -374,20 +385,23 @@ Units alone
 
 Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, under the port budget given
 in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
-of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. Every row was taken on the current RTL. The
-rows of ``wci_pdm``, ``wci_fe``, ``wci_map``, ``wci_env``, ``wci_fft``, ``wci_feat`` and ``wci_stim`` come
-from ``make synth SYN_TOP=wci_<unit>``, and the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``,
-``wci_sel`` and ``wci_link`` from ``syn/report.tcl`` run on the synthesis step of their layouts, which is
-the same flow step.
+of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. The rows of ``wci_pdm``, ``wci_fe``,
+``wci_map``, ``wci_env``, ``wci_fft``, ``wci_feat``, ``wci_stim`` and ``wci_bil`` come from ``make synth
+SYN_TOP=wci_<unit>``, and the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel`` and ``wci_link``
+from ``syn/report.tcl`` run on the synthesis step of their layouts, which is the same flow step. The row
+of ``wci_bil`` was taken on the current RTL. The rows of ``wci_ctl``, ``wci_sel`` and ``wci_stim`` were
+taken before the timebase corrections, the zero-crossing stamps and the coarse step were added, and have
+not been renewed.
 
 The effective period of ``wci_stim`` is registered, because the path from ``strategy_i`` through the
 period select and the catch-up compare of every channel had only 0.154 ns of setup slack after global
 routing in a layout of the unit alone. Before the register the worst input path of the unit alone had
 2.447 ns of slack, and it now runs from the pulse width in ``cfg_i`` through the pulse length to the
 earliest start of the scheduler. The record path made the unit larger. With a three-cycle step, a record
-FIFO and the checker after it, the unit alone has 29,284 cells against 17,707 for the record path that
-computed one record at a time. In the synthesis of the whole block it has 22,757 cells, 3,290 of them
-buffers, against 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
+FIFO and the checker after it, the unit alone had 29,284 cells before the coarse step, against 17,707 for
+the record path that computed one record at a time. In the synthesis of the whole block it now has 30,850
+cells, 8,981 of them buffers. It had 22,757 cells with 3,290 buffers before the coarse step and the wider
+due and time fields, and 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
 has 950 flops, against 952 under Flops per unit in the synthesis of the whole block.
 
 .. list-table::
@@ -484,6 +498,13 @@ has 950 flops, against 952 under Flops per unit in the synthesis of the whole bl
      - 7.810
      - 9.260
      - 5.054
+   * - ``wci_bil``
+     - 4,706
+     - 294
+     - 9.010
+     - 4.888
+     - 9.504
+     - 5.163
 
 Layout
 ------
