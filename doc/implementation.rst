@@ -202,10 +202,10 @@ The two back-telemetry pins enter one two-stage synchronizer together, and so do
 5 ns limit keeps these routes short, so the skew within each pair stays far below one bit time.
 
 When a unit is synthesized or laid out alone, every input except ``clk_i``, ``rst_ni``, the
-back-telemetry pins and the radio pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum of 0.2 ns, and every
-output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly every unit output comes
-from a flop and the top adds only wiring, so 30 % covers the far side. A combinational path through a unit
-(``busy_o`` from a tick strobe, for example) keeps 40 % of the period. Paths between units are timed
+back-telemetry pins and the radio pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum
+of 0.2 ns, and every output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly
+every unit output comes from a flop and the top adds only wiring, so 30 % covers the far side. A
+combinational path through a unit (``busy_o`` from a tick strobe, for example) keeps 40 % of the period. Paths between units are timed
 exactly only in the synthesis of the whole block.
 
 In the flow, the floorplan stage times the netlist before the reset nets are buffered. ``PRE_FLOORPLAN_TCL``
@@ -517,26 +517,33 @@ Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=smal
 build) and checked with ``make pnr-report``. Every layout in the tables below uses ``syn/make_tracks.tcl``.
 They were made three at a time with two to four threads each, in several copies of the repository:
 
+* The layouts of ``wci_bil``, ``wci_ctl``, ``wci_sel`` and ``wci_stim`` ran with ``make
+  pnr-<build>-<unit> NUM_CORES=2`` in one copy, checked out at commit f853d93 for both ``wci_stim``
+  layouts, at b124603 for the large-build ``wci_sel`` and at 438290c for the others. The ``rtl/`` and
+  ``syn/`` folders at 438290c equal those of the current tree. At the two earlier commits they differ
+  from it only in one expression of ``wci_bil``, comments of the ``wci_ctl`` timebase, the reset gains
+  in the bil types and the list of kept units for the synthesis of the whole block. ``wci_stim`` and
+  ``wci_sel`` do not instantiate ``wci_bil`` or the timebase, and the reset gains are used only by
+  ``wci_ctl``, so their layouts stand for the current RTL.
 * The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose ``rtl/``
   folder differs from the release only in the files of ``wci_stim`` (``rtl/stim``, its types in the
   package and its entries in ``rtl/wci_common.f``), which these units do not instantiate.
-* The small-build ``wci_pdm``, ``wci_fe``, ``wci_sel``, ``wci_ctl`` and ``wci_feat`` ran in copies whose
-  ``rtl/`` folder differs from the release only in the register of the effective period in
-  ``wci_stim``.
-* Both ``wci_stim`` layouts, the small-build ``wci_env`` and ``wci_arb`` of both builds ran in a copy
-  whose ``rtl/`` and ``syn/`` folders equal those of the release.
-* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
-  ``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` ran in a copy whose ``rtl/``
-  and ``syn/`` folders equal those of the release, and whose ``Makefile`` differs from it only in the
-  targets of ``make test`` and ``make mutants``.
+* The small-build ``wci_pdm``, ``wci_fe`` and ``wci_feat`` ran in copies whose ``rtl/`` folder differs
+  from the release only in the register of the effective period in ``wci_stim``.
+* The small-build ``wci_env`` and ``wci_arb`` of both builds ran in a copy whose ``rtl/`` and ``syn/``
+  folders equal those of the release.
+* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm``, ``wci_link`` and
+  ``wci_fe`` and the small-build ``wci_link`` ran in a copy whose ``rtl/`` and ``syn/`` folders equal
+  those of the release, and whose ``Makefile`` differs from it only in the targets of ``make test`` and
+  ``make mutants``.
 
-The small-build ``wci_sel`` and ``wci_ctl`` and both ``wci_stim`` layouts were stopped once in detailed
-routing and continued from their global routing in the same work folders. No other layout was stopped
-or continued.
+The RTL of ``wci_link`` has not changed since the release, so its layouts stand for the current RTL. No
+layout in the tables below was stopped or continued.
 
 ``make synth SYN_TOP=wci_fft SYN_BUILD=small`` on the RTL of the release writes the same netlist and
 constraints, byte for byte, as the synthesis step of the large-build layout of ``wci_fft``, so that
-layout serves the small build as well.
+layout serves the small build as well. The same holds for ``wci_bil`` on the current RTL, where
+``1_2_yosys.v`` and ``1_2_yosys.sdc`` of ``make synth SYN_TOP=wci_bil`` are equal in both builds.
 
 Large build
 ~~~~~~~~~~~
@@ -575,10 +582,10 @@ Large build
      - +0.358 / +0.190
      - pass
    * - ``wci_ctl``
-     - 10,253
-     - 484,479
-     - +3.213 / +5.095
-     - +0.231 / +0.161
+     - 11,016
+     - 535,443
+     - +2.826 / +5.074
+     - +0.195 / +0.156
      - pass
    * - ``wci_fe``
      - 11,934
@@ -587,10 +594,10 @@ Large build
      - +0.469 / +0.181
      - pass
    * - ``wci_sel``
-     - 12,456
-     - 603,597
-     - +3.792 / +5.115
-     - +0.470 / +0.192
+     - 12,749
+     - 609,641
+     - +2.812 / +4.685
+     - +0.468 / +0.191
      - pass
    * - ``wci_env``
      - 24,970
@@ -617,10 +624,16 @@ Large build
      - +0.455 / +0.187
      - pass
    * - ``wci_stim``
-     - 25,418
-     - 1,280,780
-     - +0.872 / +3.959
-     - +0.463 / +0.191
+     - 26,792
+     - 1,330,680
+     - +2.156 / +4.467
+     - +0.464 / +0.189
+     - pass
+   * - ``wci_bil``
+     - 4,735
+     - 194,362
+     - +2.583 / +5.349
+     - +0.352 / +0.144
      - pass
 
 Small build
@@ -666,17 +679,17 @@ Small build
      - +0.379 / +0.175
      - pass
    * - ``wci_sel``
-     - 12,097
-     - 575,724
-     - +2.649 / +4.648
-     - +0.387 / +0.191
-     - pass
+     - not finished
+     -
+     -
+     -
+     - not run, still in detailed routing (last finished stage global routing)
    * - ``wci_ctl``
-     - 9,808
-     - 481,275
-     - +2.465 / +5.101
-     - +0.316 / +0.181
-     - pass
+     - not finished
+     -
+     -
+     -
+     - not run, still in detailed routing (last finished stage global routing)
    * - ``wci_feat``
      - 12,669
      - 518,054
@@ -690,10 +703,10 @@ Small build
      - +0.461 / +0.190
      - pass
    * - ``wci_stim``
-     - 19,422
-     - 859,505
-     - +2.511 / +4.601
-     - +0.465 / +0.187
+     - 19,773
+     - 880,473
+     - +2.256 / +4.504
+     - +0.452 / +0.192
      - pass
    * - ``wci_map``
      - 13,868
@@ -707,6 +720,16 @@ Small build
      - +1.397 / +5.013
      - +0.478 / +0.196
      - pass
+   * - ``wci_bil``
+     - 4,735
+     - 194,362
+     - +2.583 / +5.349
+     - +0.352 / +0.144
+     - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_bil SYN_BUILD=small``)
+
+The layouts of the small-build ``wci_ctl`` and the small-build ``wci_sel`` on the current RTL were not
+finished when these tables were written. Detailed routing was still running, so the last finished stage was
+global routing, and the rows carry no figures.
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
@@ -719,14 +742,11 @@ iteration with about 12,000 violations, and its work folder was not kept, so it 
 A layout of the small-build ``wci_stim`` on the RTL before the register passed (20,132 instances, setup
 slack +0.566 / +4.592 ns, hold slack +0.447 / +0.173 ns) and no longer counts.
 
-Both ``wci_stim`` layouts were made again on the current RTL. After global routing the large build had
-+0.10 ns of setup slack at the worst corner, with parasitics estimated from the global routes, on a path
-from ``link_req_i`` to ``busy_o`` through the unit under the input and the output delay of a unit laid out
-alone. The routed layout has +0.872 ns at the slow corner. Both layouts were stopped once in detailed
-routing and later continued from their global routing in the same work folders, with the same make
-target. Detailed routing then took 160 minutes with four threads for the large build and 126 minutes
-with two threads for the small build, beside two other layouts and a test run. The router reported these
-violations after each iteration, with a second pass after the antenna repair:
+Both ``wci_stim`` layouts were made again after the coarse step and the wider due and time fields were
+added, and ``wci_ctl`` and ``wci_sel`` after the timebase corrections and the zero-crossing stamps. These
+runs used two threads each, three at a time. Detailed routing of ``wci_stim`` took 136 minutes in the large
+build and 60 minutes in the small build. The router reported these violations after each iteration, with a
+further pass after each antenna repair:
 
 .. list-table::
    :header-rows: 1
@@ -735,11 +755,20 @@ violations after each iteration, with a second pass after the antenna repair:
      - Violations by iteration
      - After the antenna repair
    * - ``wci_stim`` (large)
-     - 17,669, 10,692, 9,890, 553, 12, 0
-     - 545, 135, 100, 0
+     - 20,630, 11,870, 11,850, 538, 2, 0
+     - 393, 70, 70, 1, 1, 0, then 54, 2, 3, 0
    * - ``wci_stim`` (small)
-     - 12,701, 7,810, 6,976, 195, 0
-     - 351, 66, 52, 1, 1, 0
+     - 12,772, 7,994, 7,024, 197, 0
+     - 322, 78, 82, 0
+   * - ``wci_ctl`` (large)
+     - 11,832, 4,218, 4,143, 143, 2, 2, 0
+     - 607, 82, 54, 1, 0, then 15, 0
+   * - ``wci_sel`` (large)
+     - 5,216, 1,885, 1,763, 34, 1, 1, 0
+     - none
+   * - ``wci_bil`` (large)
+     - 2,136, 932, 799, 37, 0
+     - 4, 4, 0
    * - ``wci_env`` (small)
      - 9,839, 3,637, 3,000, 52, 2, 1, 1, 0
      - 272, 21, 27, 0
@@ -756,15 +785,16 @@ keeps its images in flops and is the largest unit (54,332 instances). Its detail
 minutes with four threads, beside the small-build ``wci_map`` and later two layouts of the large build
 and a test run, and its whole flow 101 minutes. The large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
 ``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` were first laid out with the
-platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release.
+platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release. The
+large-build ``wci_ctl`` and ``wci_sel`` were then made a third time on the current RTL.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
 units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
 iteration it reported 1,069 violations for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for
 the units of 15,000 to 25,000 instances, nearly all Metal2 spacing and shorts next to cell pins. With four
 layouts at a time on eight cores, detailed routing of ``wci_ctl``, ``wci_fe`` and ``wci_sel`` took 85 to
-112 minutes each from their global routing. With the change below the same three units routed in 15 to
-36 minutes with two threads each.
+112 minutes each from their global routing. With the change below the same three units, on the RTL of
+the release, routed in 15 to 36 minutes with two threads each.
 
 Routing tracks
 ~~~~~~~~~~~~~~
@@ -984,9 +1014,9 @@ layouts at a time with two to four threads each.
      - 3 min
      - 4 min
    * - ``wci_ctl`` (large)
-     - 10,253
-     - 36 min
-     - 40 min
+     - 11,016
+     - 39 min
+     - 43 min
    * - ``wci_fe`` (large)
      - 11,934
      - 15 min
@@ -1000,18 +1030,26 @@ layouts at a time with two to four threads each.
      - 32 min
      - 40 min
    * - ``wci_sel`` (large)
-     - 12,456
-     - 19 min
-     - 23 min
+     - 12,749
+     - 21 min
+     - 27 min
+   * - ``wci_bil`` (large)
+     - 4,735
+     - 12 min
+     - 14 min
+   * - ``wci_stim`` (small)
+     - 19,773
+     - 60 min
+     - 67 min
+   * - ``wci_stim`` (large)
+     - 26,792
+     - 136 min
+     - 154 min
 
-The small-build ``wci_env`` ran beside a test run of the whole suite, which slowed it. The rebuilt
-``wci_stim`` starts from more violations. The small build (20,132 instances) finished in 102 minutes
-before the period was registered. With the register, the large build had 17,669 violations after its
-first router iteration, which took 33 minutes with three threads, and both builds converged only after a
-continued run (see above).
+The small-build ``wci_env`` ran beside a test run of the whole suite, which slowed it.
 
-The violations after the first iteration were compared with the wire that the router laid in it, from the
-router logs and from the global-route databases read with OpenROAD. No router was run for this.
+The violations after the first iteration were compared with the wire that the router laid in it, both
+taken from the router logs of the layouts in the tables above.
 
 .. list-table::
    :header-rows: 1
@@ -1022,40 +1060,41 @@ router logs and from the global-route databases read with OpenROAD. No router wa
      - Violations after iteration 0
      - Violations per mm
    * - ``wci_stim`` (large)
-     - 25,388
-     - 1,170
-     - 17,669
-     - 15.1
+     - 26,792
+     - 1,276
+     - 20,630
+     - 16.2
    * - ``wci_stim`` (small)
-     - 19,408
-     - 827
-     - 12,701
-     - 15.4
-   * - ``wci_ctl`` (small)
-     - 9,772
-     - 643
-     - 10,115
-     - 15.7
-   * - ``wci_sel`` (small)
-     - 12,095
-     - 395
-     - 4,882
-     - 12.4
+     - 19,773
+     - 846
+     - 12,772
+     - 15.1
+   * - ``wci_ctl`` (large)
+     - 11,016
+     - 759
+     - 11,832
+     - 15.6
+   * - ``wci_sel`` (large)
+     - 12,749
+     - 429
+     - 5,216
+     - 12.2
    * - ``wci_feat`` (small)
      - 12,669
      - 383
      - 4,798
      - 12.5
 
-``wci_stim`` has the most wire of all units and a usual rate of violations per millimetre. Its placement
-density where cells sit (about 0.6, as in every unit), its pins per µm² in the densest bins, its share of
-cells of the smallest drive, its hold buffers, its clock tree and the length of its route guides (1.1
-times the half-perimeter wire length, as elsewhere) are no worse than those of the other units. About a
-quarter of its half-perimeter wire length lies in nets of 6 to 20 pins longer than 200 µm, mostly
-buffered nets of the scheduler's due times and period, against 8 to 11 % in ``wci_sel`` and
-``wci_feat``. These nets add Metal2 wire over rows dense with pins, where the pin-access vias sit. A lower
-placement density or cell padding is therefore not expected to help. Where the violations lie was not
-measured, because the router writes no report with locations before its fifth iteration.
+``wci_stim`` has the most wire of all units and a usual rate of violations per millimetre. The comparison
+that follows was made on its layouts before the coarse step and was not repeated. Its placement density
+where cells sit (about 0.6, as in every unit), its pins per µm² in the densest bins, its share of cells of
+the smallest drive, its hold buffers, its clock tree and the length of its route guides (1.1 times the
+half-perimeter wire length, as elsewhere) are no worse than those of the other units. About a quarter of
+its half-perimeter wire length lies in nets of 6 to 20 pins longer than 200 µm, mostly buffered nets of the
+scheduler's due times and period, against 8 to 11 % in ``wci_sel`` and ``wci_feat``. These nets add Metal2
+wire over rows dense with pins, where the pin-access vias sit. A lower placement density or cell padding is
+therefore not expected to help. Where the violations lie was not measured, because the router writes no
+report with locations before its fifth iteration.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
