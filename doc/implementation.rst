@@ -205,8 +205,8 @@ When a unit is synthesized or laid out alone, every input except ``clk_i``, ``rs
 back-telemetry pins and the radio pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum
 of 0.2 ns, and every output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly
 every unit output comes from a flop and the top adds only wiring, so 30 % covers the far side. A
-combinational path through a unit (``busy_o`` from a tick strobe, for example) keeps 40 % of the period. Paths between units are timed
-exactly only in the synthesis of the whole block.
+combinational path through a unit (``busy_o`` from a tick strobe, for example) keeps 40 % of the period.
+Paths between units are timed exactly only in the synthesis of the whole block.
 
 In the flow, the floorplan stage times the netlist before the reset nets are buffered. ``PRE_FLOORPLAN_TCL``
 (``syn/floorplan_pre.tcl``) therefore removes the recovery and removal checks for the floorplan repair, and
