@@ -27,7 +27,7 @@ expands the nested lists into ``VERILOG_FILES`` and turns the ``+incdir+`` entri
      - ``-noabc``
      - without it Yosys maps adders to slow ripple chains
    * - ``SYNTH_KEEP_MODULES``
-     - the twelve units below ``wci_top``
+     - the thirteen units below ``wci_top``
      - area and flops are reported per unit
    * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_GDS``, ``ADDITIONAL_*_LIBS``
      - ``RM_IHPSG13_1P_256x48_c2_bm_bist``, ``RM_IHPSG13_1P_512x32_c2_bm_bist``
@@ -184,12 +184,12 @@ minimum and maximum delay.
      - 7.8 ns in
      - 0 ns in
      - sampled tens of cycles after they settle, half the period left to the pad side
-   * - ``pdm_clk_o``, ``tdm_bclk_o``, ``tdm_fsync_o``, ``link_data_o``, ``link_active_o``, ``irq_o``,
-       ``status_*``
+   * - ``pdm_clk_o``, ``tdm_bclk_o``, ``tdm_fsync_o``, ``link_data_o``, ``link_active_o``, ``bin_tx_o``,
+       ``bin_active_o``, ``irq_o``, ``status_*``
      - 7.8 ns out
      - 0 ns out
-     - change at most once per PDM edge or link bit
-   * - ``bt_strobe_i``, ``bt_data_i``
+     - change at most once per PDM edge, link bit or radio bit
+   * - ``bt_strobe_i``, ``bt_data_i``, ``bin_strobe_i``, ``bin_data_i``
      - 5 ns max delay to the synchronizer, hold not timed
      - 0 ns in
      - asynchronous
@@ -198,15 +198,15 @@ minimum and maximum delay.
      - false path
      - asynchronous assertion, release retimed by ``wci_reset_sync``
 
-The back-telemetry pins enter one two-stage synchronizer together. The 5 ns limit keeps both routes short,
-so their skew stays far below one bit time.
+The two back-telemetry pins enter one two-stage synchronizer together, and so do the two radio pins. The
+5 ns limit keeps these routes short, so the skew within each pair stays far below one bit time.
 
-When a unit is synthesized or laid out alone, every input except ``clk_i``, ``rst_ni`` and the
-back-telemetry pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum of 0.2 ns, and every
-output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly every unit output comes
-from a flop and the top adds only wiring, so 30 % covers the far side. A combinational path through a unit
-(``busy_o`` from a tick strobe, for example) keeps 40 % of the period. Paths between units are timed
-exactly only in the synthesis of the whole block.
+When a unit is synthesized or laid out alone, every input except ``clk_i``, ``rst_ni``, the
+back-telemetry pins and the radio pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum
+of 0.2 ns, and every output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly
+every unit output comes from a flop and the top adds only wiring, so 30 % covers the far side. A
+combinational path through a unit (``busy_o`` from a tick strobe, for example) keeps 40 % of the period.
+Paths between units are timed exactly only in the synthesis of the whole block.
 
 In the flow, the floorplan stage times the netlist before the reset nets are buffered. ``PRE_FLOORPLAN_TCL``
 (``syn/floorplan_pre.tcl``) therefore removes the recovery and removal checks for the floorplan repair, and
@@ -217,9 +217,9 @@ Results
 =======
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
-above. All figures change with the RTL and are renewed by running the target again. The figures below
-were taken in a clone of the repository whose RTL and flow files equal those of the current tree, after
-the effective period of ``wci_stim`` was registered.
+above. All figures change with the RTL and are renewed by running the target again. The synthesis
+figures of the whole block and of ``wci_bil`` alone were taken in a copy of the repository at commit
+438290c, whose ``rtl/`` and ``syn/`` folders equal those of the current tree.
 
 Large build
 -----------
@@ -231,25 +231,25 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 153,809
+     - 164,170
      - ``make synth``
    * - Area, standard cells
-     - 2.67 mm²
+     - 2.82 mm²
      - ``make synth``
    * - Area, SRAM macros (2 x 256x48, 8 x 512x32)
      - 0.78 mm²
      - ``make synth``
    * - Flops
-     - 25,210
+     - 25,800
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
-     - 551
+     - 567
      - ``make synth``
    * - Worst setup slack, slow corner
-     - +3.177 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
+     - +3.092 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
      - ``make synth``
    * - Worst register-to-register slack, slow corner
-     - +3.895 ns (FFT buffer SRAM to the event flag of ``wci_fft``)
+     - +3.872 ns (FFT buffer SRAM to the event flag of ``wci_fft``)
      - ``make synth``
    * - Total negative slack, slow corner
      - 0 ns
@@ -275,25 +275,32 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 154,978
+     - 164,087
+     - ``make synth SYN_BUILD=small``
+   * - Area, standard cells
+     - 3.13 mm²
+     - ``make synth SYN_BUILD=small``
+   * - Area, SRAM macros (2 x 256x48)
+     - 0.14 mm²
      - ``make synth SYN_BUILD=small``
    * - Flops
-     - 32,645
+     - 33,228
      - ``make synth SYN_BUILD=small``
    * - Clock gates
-     - 981
-     - ``make synth SYN_BUILD=small``
-   * - SRAM macros
-     - 2 x 256x48
+     - 997
      - ``make synth SYN_BUILD=small``
    * - Worst setup slack, slow corner
-     - +3.854 ns (``pdm_data_i`` to a CIC integrator)
+     - +3.946 ns (``pdm_data_i`` to a CIC integrator)
      - ``make synth SYN_BUILD=small``
    * - Worst register-to-register slack, slow corner
-     - +4.149 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
+     - +4.194 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
+     - ``make synth SYN_BUILD=small``
+   * - Total negative slack, slow corner
+     - 0 ns
      - ``make synth SYN_BUILD=small``
 
-The small build has more flops than the large one, because its tree images are kept in flops.
+The small build has more flops and more standard-cell area than the large one, because its tree images
+are kept in flops.
 
 Flops per unit
 --------------
@@ -313,13 +320,13 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - Behind a local gate
      - Area (µm²)
    * - ``wci_ctl``
-     - 2,048
-     - 1,782
-     - 153,049
+     - 2,281
+     - 1,974
+     - 168,317
    * - ``wci_pdm``
      - 2,613
      - 1,564
-     - 269,142
+     - 263,544
    * - ``wci_fe``
      - 809
      - 0
@@ -327,19 +334,19 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_fft``
      - 3,117
      - 2,560
-     - 451,994
+     - 449,523
    * - ``wci_env``
      - 3,464
      - 1,950
-     - 372,023
+     - 373,971
    * - ``wci_feat``
      - 952
      - 0
-     - 198,918
+     - 199,205
    * - ``wci_tree``
      - 1,119
      - 0
-     - 794,668
+     - 795,009
    * - ``wci_arb``
      - 165
      - 0
@@ -347,26 +354,30 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_sel``
      - 1,809
      - 720
-     - 192,228
+     - 191,466
    * - ``wci_map``
      - 5,782
      - 5,276
-     - 430,529
+     - 426,722
    * - ``wci_stim``
-     - 2,587
+     - 2,650
      - 0
-     - 347,196
+     - 433,493
    * - ``wci_link``
      - 742
      - 0
      - 65,372
+   * - ``wci_bil``
+     - 294
+     - 0
+     - 56,382
    * - top level (``wci_reset_sync``)
      - 3
      - 0
      - 
    * - total
-     - 25,210
-     - 13,852
+     - 25,800
+     - 14,044
      -
 
 Units alone
@@ -374,20 +385,23 @@ Units alone
 
 Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, under the port budget given
 in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
-of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. Every row was taken on the current RTL. The
-rows of ``wci_pdm``, ``wci_fe``, ``wci_map``, ``wci_env``, ``wci_fft``, ``wci_feat`` and ``wci_stim`` come
-from ``make synth SYN_TOP=wci_<unit>``, and the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``,
-``wci_sel`` and ``wci_link`` from ``syn/report.tcl`` run on the synthesis step of their layouts, which is
-the same flow step.
+of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. The rows of ``wci_pdm``, ``wci_fe``,
+``wci_map``, ``wci_env``, ``wci_fft``, ``wci_feat``, ``wci_stim`` and ``wci_bil`` come from ``make synth
+SYN_TOP=wci_<unit>``, and the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel`` and ``wci_link``
+from ``syn/report.tcl`` run on the synthesis step of their layouts, which is the same flow step. The row
+of ``wci_bil`` was taken on the current RTL. The rows of ``wci_ctl``, ``wci_sel`` and ``wci_stim`` were
+taken before the timebase corrections, the zero-crossing stamps and the coarse step were added, and have
+not been renewed.
 
 The effective period of ``wci_stim`` is registered, because the path from ``strategy_i`` through the
 period select and the catch-up compare of every channel had only 0.154 ns of setup slack after global
 routing in a layout of the unit alone. Before the register the worst input path of the unit alone had
 2.447 ns of slack, and it now runs from the pulse width in ``cfg_i`` through the pulse length to the
 earliest start of the scheduler. The record path made the unit larger. With a three-cycle step, a record
-FIFO and the checker after it, the unit alone has 29,284 cells against 17,707 for the record path that
-computed one record at a time. In the synthesis of the whole block it has 22,757 cells, 3,290 of them
-buffers, against 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
+FIFO and the checker after it, the unit alone had 29,284 cells before the coarse step, against 17,707 for
+the record path that computed one record at a time. In the synthesis of the whole block it now has 30,850
+cells, 8,981 of them buffers. It had 22,757 cells with 3,290 buffers before the coarse step and the wider
+due and time fields, and 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
 has 950 flops, against 952 under Flops per unit in the synthesis of the whole block.
 
 .. list-table::
@@ -484,6 +498,13 @@ has 950 flops, against 952 under Flops per unit in the synthesis of the whole bl
      - 7.810
      - 9.260
      - 5.054
+   * - ``wci_bil``
+     - 4,706
+     - 294
+     - 9.010
+     - 4.888
+     - 9.504
+     - 5.163
 
 Layout
 ------
@@ -496,26 +517,33 @@ Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=smal
 build) and checked with ``make pnr-report``. Every layout in the tables below uses ``syn/make_tracks.tcl``.
 They were made three at a time with two to four threads each, in several copies of the repository:
 
+* The layouts of ``wci_bil``, ``wci_ctl``, ``wci_sel`` and ``wci_stim`` ran with ``make
+  pnr-<build>-<unit> NUM_CORES=2`` in one copy, checked out at commit f853d93 for both ``wci_stim``
+  layouts, at b124603 for the large-build ``wci_sel`` and at 438290c for the others. The ``rtl/`` and
+  ``syn/`` folders at 438290c equal those of the current tree. At the two earlier commits they differ
+  from it only in one expression of ``wci_bil``, comments of the ``wci_ctl`` timebase, the reset gains
+  in the bil types and the list of kept units for the synthesis of the whole block. ``wci_stim`` and
+  ``wci_sel`` do not instantiate ``wci_bil`` or the timebase, and the reset gains are used only by
+  ``wci_ctl``, so their layouts stand for the current RTL.
 * The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose ``rtl/``
   folder differs from the release only in the files of ``wci_stim`` (``rtl/stim``, its types in the
   package and its entries in ``rtl/wci_common.f``), which these units do not instantiate.
-* The small-build ``wci_pdm``, ``wci_fe``, ``wci_sel``, ``wci_ctl`` and ``wci_feat`` ran in copies whose
-  ``rtl/`` folder differs from the release only in the register of the effective period in
-  ``wci_stim``.
-* Both ``wci_stim`` layouts, the small-build ``wci_env`` and ``wci_arb`` of both builds ran in a copy
-  whose ``rtl/`` and ``syn/`` folders equal those of the release.
-* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
-  ``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` ran in a copy whose ``rtl/``
-  and ``syn/`` folders equal those of the release, and whose ``Makefile`` differs from it only in the
-  targets of ``make test`` and ``make mutants``.
+* The small-build ``wci_pdm``, ``wci_fe`` and ``wci_feat`` ran in copies whose ``rtl/`` folder differs
+  from the release only in the register of the effective period in ``wci_stim``.
+* The small-build ``wci_env`` and ``wci_arb`` of both builds ran in a copy whose ``rtl/`` and ``syn/``
+  folders equal those of the release.
+* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm``, ``wci_link`` and
+  ``wci_fe`` and the small-build ``wci_link`` ran in a copy whose ``rtl/`` and ``syn/`` folders equal
+  those of the release, and whose ``Makefile`` differs from it only in the targets of ``make test`` and
+  ``make mutants``.
 
-The small-build ``wci_sel`` and ``wci_ctl`` and both ``wci_stim`` layouts were stopped once in detailed
-routing and continued from their global routing in the same work folders. No other layout was stopped
-or continued.
+The RTL of ``wci_link`` has not changed since the release, so its layouts stand for the current RTL. No
+layout in the tables below was stopped or continued.
 
 ``make synth SYN_TOP=wci_fft SYN_BUILD=small`` on the RTL of the release writes the same netlist and
 constraints, byte for byte, as the synthesis step of the large-build layout of ``wci_fft``, so that
-layout serves the small build as well.
+layout serves the small build as well. The same holds for ``wci_bil`` on the current RTL, where
+``1_2_yosys.v`` and ``1_2_yosys.sdc`` of ``make synth SYN_TOP=wci_bil`` are equal in both builds.
 
 Large build
 ~~~~~~~~~~~
@@ -554,10 +582,10 @@ Large build
      - +0.358 / +0.190
      - pass
    * - ``wci_ctl``
-     - 10,253
-     - 484,479
-     - +3.213 / +5.095
-     - +0.231 / +0.161
+     - 11,016
+     - 535,443
+     - +2.826 / +5.074
+     - +0.195 / +0.156
      - pass
    * - ``wci_fe``
      - 11,934
@@ -566,10 +594,10 @@ Large build
      - +0.469 / +0.181
      - pass
    * - ``wci_sel``
-     - 12,456
-     - 603,597
-     - +3.792 / +5.115
-     - +0.470 / +0.192
+     - 12,749
+     - 609,641
+     - +2.812 / +4.685
+     - +0.468 / +0.191
      - pass
    * - ``wci_env``
      - 24,970
@@ -596,10 +624,16 @@ Large build
      - +0.455 / +0.187
      - pass
    * - ``wci_stim``
-     - 25,418
-     - 1,280,780
-     - +0.872 / +3.959
-     - +0.463 / +0.191
+     - 26,792
+     - 1,330,680
+     - +2.156 / +4.467
+     - +0.464 / +0.189
+     - pass
+   * - ``wci_bil``
+     - 4,735
+     - 194,362
+     - +2.583 / +5.349
+     - +0.352 / +0.144
      - pass
 
 Small build
@@ -645,17 +679,17 @@ Small build
      - +0.379 / +0.175
      - pass
    * - ``wci_sel``
-     - 12,097
-     - 575,724
-     - +2.649 / +4.648
-     - +0.387 / +0.191
-     - pass
+     - not finished
+     -
+     -
+     -
+     - not run, still in detailed routing (last finished stage global routing)
    * - ``wci_ctl``
-     - 9,808
-     - 481,275
-     - +2.465 / +5.101
-     - +0.316 / +0.181
-     - pass
+     - not finished
+     -
+     -
+     -
+     - not run, still in detailed routing (last finished stage global routing)
    * - ``wci_feat``
      - 12,669
      - 518,054
@@ -669,10 +703,10 @@ Small build
      - +0.461 / +0.190
      - pass
    * - ``wci_stim``
-     - 19,422
-     - 859,505
-     - +2.511 / +4.601
-     - +0.465 / +0.187
+     - 19,773
+     - 880,473
+     - +2.256 / +4.504
+     - +0.452 / +0.192
      - pass
    * - ``wci_map``
      - 13,868
@@ -686,6 +720,16 @@ Small build
      - +1.397 / +5.013
      - +0.478 / +0.196
      - pass
+   * - ``wci_bil``
+     - 4,735
+     - 194,362
+     - +2.583 / +5.349
+     - +0.352 / +0.144
+     - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_bil SYN_BUILD=small``)
+
+The layouts of the small-build ``wci_ctl`` and the small-build ``wci_sel`` on the current RTL were not
+finished when these tables were written. Detailed routing was still running, so the last finished stage was
+global routing, and the rows carry no figures.
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
@@ -698,14 +742,11 @@ iteration with about 12,000 violations, and its work folder was not kept, so it 
 A layout of the small-build ``wci_stim`` on the RTL before the register passed (20,132 instances, setup
 slack +0.566 / +4.592 ns, hold slack +0.447 / +0.173 ns) and no longer counts.
 
-Both ``wci_stim`` layouts were made again on the current RTL. After global routing the large build had
-+0.10 ns of setup slack at the worst corner, with parasitics estimated from the global routes, on a path
-from ``link_req_i`` to ``busy_o`` through the unit under the input and the output delay of a unit laid out
-alone. The routed layout has +0.872 ns at the slow corner. Both layouts were stopped once in detailed
-routing and later continued from their global routing in the same work folders, with the same make
-target. Detailed routing then took 160 minutes with four threads for the large build and 126 minutes
-with two threads for the small build, beside two other layouts and a test run. The router reported these
-violations after each iteration, with a second pass after the antenna repair:
+Both ``wci_stim`` layouts were made again after the coarse step and the wider due and time fields were
+added, and ``wci_ctl`` and ``wci_sel`` after the timebase corrections and the zero-crossing stamps. These
+runs used two threads each, three at a time. Detailed routing of ``wci_stim`` took 136 minutes in the large
+build and 60 minutes in the small build. The router reported these violations after each iteration, with a
+further pass after each antenna repair:
 
 .. list-table::
    :header-rows: 1
@@ -714,11 +755,20 @@ violations after each iteration, with a second pass after the antenna repair:
      - Violations by iteration
      - After the antenna repair
    * - ``wci_stim`` (large)
-     - 17,669, 10,692, 9,890, 553, 12, 0
-     - 545, 135, 100, 0
+     - 20,630, 11,870, 11,850, 538, 2, 0
+     - 393, 70, 70, 1, 1, 0, then 54, 2, 3, 0
    * - ``wci_stim`` (small)
-     - 12,701, 7,810, 6,976, 195, 0
-     - 351, 66, 52, 1, 1, 0
+     - 12,772, 7,994, 7,024, 197, 0
+     - 322, 78, 82, 0
+   * - ``wci_ctl`` (large)
+     - 11,832, 4,218, 4,143, 143, 2, 2, 0
+     - 607, 82, 54, 1, 0, then 15, 0
+   * - ``wci_sel`` (large)
+     - 5,216, 1,885, 1,763, 34, 1, 1, 0
+     - none
+   * - ``wci_bil`` (large)
+     - 2,136, 932, 799, 37, 0
+     - 4, 4, 0
    * - ``wci_env`` (small)
      - 9,839, 3,637, 3,000, 52, 2, 1, 1, 0
      - 272, 21, 27, 0
@@ -735,15 +785,16 @@ keeps its images in flops and is the largest unit (54,332 instances). Its detail
 minutes with four threads, beside the small-build ``wci_map`` and later two layouts of the large build
 and a test run, and its whole flow 101 minutes. The large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
 ``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` were first laid out with the
-platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release.
+platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release. The
+large-build ``wci_ctl`` and ``wci_sel`` were then made a third time on the current RTL.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
 units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
 iteration it reported 1,069 violations for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for
 the units of 15,000 to 25,000 instances, nearly all Metal2 spacing and shorts next to cell pins. With four
 layouts at a time on eight cores, detailed routing of ``wci_ctl``, ``wci_fe`` and ``wci_sel`` took 85 to
-112 minutes each from their global routing. With the change below the same three units routed in 15 to
-36 minutes with two threads each.
+112 minutes each from their global routing. With the change below the same three units, on the RTL of
+the release, routed in 15 to 36 minutes with two threads each.
 
 Routing tracks
 ~~~~~~~~~~~~~~
@@ -963,9 +1014,9 @@ layouts at a time with two to four threads each.
      - 3 min
      - 4 min
    * - ``wci_ctl`` (large)
-     - 10,253
-     - 36 min
-     - 40 min
+     - 11,016
+     - 39 min
+     - 43 min
    * - ``wci_fe`` (large)
      - 11,934
      - 15 min
@@ -979,18 +1030,26 @@ layouts at a time with two to four threads each.
      - 32 min
      - 40 min
    * - ``wci_sel`` (large)
-     - 12,456
-     - 19 min
-     - 23 min
+     - 12,749
+     - 21 min
+     - 27 min
+   * - ``wci_bil`` (large)
+     - 4,735
+     - 12 min
+     - 14 min
+   * - ``wci_stim`` (small)
+     - 19,773
+     - 60 min
+     - 67 min
+   * - ``wci_stim`` (large)
+     - 26,792
+     - 136 min
+     - 154 min
 
-The small-build ``wci_env`` ran beside a test run of the whole suite, which slowed it. The rebuilt
-``wci_stim`` starts from more violations. The small build (20,132 instances) finished in 102 minutes
-before the period was registered. With the register, the large build had 17,669 violations after its
-first router iteration, which took 33 minutes with three threads, and both builds converged only after a
-continued run (see above).
+The small-build ``wci_env`` ran beside a test run of the whole suite, which slowed it.
 
-The violations after the first iteration were compared with the wire that the router laid in it, from the
-router logs and from the global-route databases read with OpenROAD. No router was run for this.
+The violations after the first iteration were compared with the wire that the router laid in it, both
+taken from the router logs of the layouts in the tables above.
 
 .. list-table::
    :header-rows: 1
@@ -1001,40 +1060,41 @@ router logs and from the global-route databases read with OpenROAD. No router wa
      - Violations after iteration 0
      - Violations per mm
    * - ``wci_stim`` (large)
-     - 25,388
-     - 1,170
-     - 17,669
-     - 15.1
+     - 26,792
+     - 1,276
+     - 20,630
+     - 16.2
    * - ``wci_stim`` (small)
-     - 19,408
-     - 827
-     - 12,701
-     - 15.4
-   * - ``wci_ctl`` (small)
-     - 9,772
-     - 643
-     - 10,115
-     - 15.7
-   * - ``wci_sel`` (small)
-     - 12,095
-     - 395
-     - 4,882
-     - 12.4
+     - 19,773
+     - 846
+     - 12,772
+     - 15.1
+   * - ``wci_ctl`` (large)
+     - 11,016
+     - 759
+     - 11,832
+     - 15.6
+   * - ``wci_sel`` (large)
+     - 12,749
+     - 429
+     - 5,216
+     - 12.2
    * - ``wci_feat`` (small)
      - 12,669
      - 383
      - 4,798
      - 12.5
 
-``wci_stim`` has the most wire of all units and a usual rate of violations per millimetre. Its placement
-density where cells sit (about 0.6, as in every unit), its pins per µm² in the densest bins, its share of
-cells of the smallest drive, its hold buffers, its clock tree and the length of its route guides (1.1
-times the half-perimeter wire length, as elsewhere) are no worse than those of the other units. About a
-quarter of its half-perimeter wire length lies in nets of 6 to 20 pins longer than 200 µm, mostly
-buffered nets of the scheduler's due times and period, against 8 to 11 % in ``wci_sel`` and
-``wci_feat``. These nets add Metal2 wire over rows dense with pins, where the pin-access vias sit. A lower
-placement density or cell padding is therefore not expected to help. Where the violations lie was not
-measured, because the router writes no report with locations before its fifth iteration.
+``wci_stim`` has the most wire of all units and a usual rate of violations per millimetre. The comparison
+that follows was made on its layouts before the coarse step and was not repeated. Its placement density
+where cells sit (about 0.6, as in every unit), its pins per µm² in the densest bins, its share of cells of
+the smallest drive, its hold buffers, its clock tree and the length of its route guides (1.1 times the
+half-perimeter wire length, as elsewhere) are no worse than those of the other units. About a quarter of
+its half-perimeter wire length lies in nets of 6 to 20 pins longer than 200 µm, mostly buffered nets of the
+scheduler's due times and period, against 8 to 11 % in ``wci_sel`` and ``wci_feat``. These nets add Metal2
+wire over rows dense with pins, where the pin-access vias sit. A lower placement density or cell padding is
+therefore not expected to help. Where the violations lie was not measured, because the router writes no
+report with locations before its fifth iteration.
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
