@@ -162,9 +162,9 @@ pnr-unit:
 	$(ORFS) finish
 
 # the block is past the 40,000 cells that one layout takes, so it is laid out unit by unit. wci_fft
-# has the same netlist in both builds.
+# and wci_bil have the same netlist in both builds.
 PNR_UNITS_large := ctl pdm fe fft env feat tree arb sel map stim link bil
-PNR_UNITS_small := ctl pdm fe env feat tree arb sel map stim link bil
+PNR_UNITS_small := ctl pdm fe env feat tree arb sel map stim link
 PNR_WORK ?= $(abspath $(BUILD_DIR))/pnr
 PNR_RUNS := $(foreach build,large small,$(addprefix pnr-$(build)-,$(PNR_UNITS_$(build))))
 
