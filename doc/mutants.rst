@@ -127,7 +127,10 @@ A fifth draw for bilateral synchronization, ``draw.py --units bil ctl stim sel -
 --changed-since 6e8d844`` (6e8d844 is the last commit of release 1.0), took 12 rows for wci_bil, 3 for
 wci_ctl and 1 for wci_stim (m34 to m49, 8 control rows). Its candidates were 241 lines of wci_bil, 62 of
 wci_ctl, 23 of wci_stim and 4 of wci_sel, so wci_sel got none. The rows were committed before any of
-them was run.
+them was run. The new live registers of wci_ctl moved the statement of m30 (``live_read_only = 1'b0`` in the
+branch of CTRL) from line 161 to 180, and its text also stands in the branches of IRQ_STATUS and
+IRQ_ENABLE, so the run could not place the row by its text and reported its line as gone. Its line number
+was set to 180, and m30 was run there alone and killed.
 
 All 30 rows of the first four draws build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
 clone, 26 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
