@@ -679,17 +679,17 @@ Small build
      - +0.379 / +0.175
      - pass
    * - ``wci_sel``
-     - not finished
-     -
-     -
-     -
-     - not run, still in detailed routing (last finished stage global routing)
+     - 11,867
+     - 573,526
+     - +4.184 / +5.274
+     - +0.462 / +0.192
+     - pass
    * - ``wci_ctl``
-     - not finished
-     -
-     -
-     -
-     - not run, still in detailed routing (last finished stage global routing)
+     - 11,013
+     - 535,934
+     - +3.702 / +5.099
+     - +0.233 / +0.167
+     - pass
    * - ``wci_feat``
      - 12,669
      - 518,054
@@ -727,9 +727,13 @@ Small build
      - +0.352 / +0.144
      - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_bil SYN_BUILD=small``)
 
-The layouts of the small-build ``wci_ctl`` and the small-build ``wci_sel`` on the current RTL were not
-finished when these tables were written. Detailed routing was still running, so the last finished stage was
-global routing, and the rows carry no figures.
+The small-build ``wci_ctl`` and ``wci_sel`` were routed while the machine ran a clean-clone CI run, the
+gate-level runs and other simulations beside them (a load average of 15 to 19 on eight cores), so their
+elapsed times are long. The router of the small-build ``wci_ctl`` went through four passes (13,264,
+5,285, 4,717, 245, 20, 0, then 519, 147, 103, 0, then 171, 32, 15, 0, then 13, 3, 3, 0), its detailed
+routing took 98 minutes and its whole flow 103 minutes. The small-build ``wci_sel`` converged in one pass
+(5,009, 1,849, 1,727, 58, 2, 2, 0), with 63 minutes of detailed routing and 69 minutes for the whole flow.
+Both ran with two threads.
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had

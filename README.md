@@ -113,11 +113,11 @@ a loss or corruption of data, or a hang.
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.09 ns large, +3.95 ns small | `synth` |
 | Cells, flops and area, large build | | 164,170 cells, 25,800 flops, 2.82 mm2 plus 0.78 mm2 of SRAM | `synth` |
 | Cells and flops, small build | | 164,087 cells, 33,228 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 12 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.152 ns (wci_tree, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft is the layout of the large build, whose netlist `synth SYN_TOP=wci_fft` writes byte for byte in both builds (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 13 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.144 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_bil, wci_ctl, wci_stim and wci_sel are on the RTL with bilateral synchronization, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL. telemetry, which passed in both builds on the netlists of release 1.0, was not run on them | `gl-test`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 22 of 22 cover points (wci_bil 99.7 % of lines and 92.6 % of branches) | `coverage` |
-| Mutants | 30 rows, 15 of them control, at most two waived | 26 killed, 2 waived as proven equivalent, 2 equivalent survivors (m32, m33) listed as known issues | `mutants` |
+| Mutants | 46 rows, 23 of them control, at most two waived | 41 killed, 2 waived as proven equivalent (m05, m29), 3 equivalent survivors (m32, m33, m44) listed as known issues | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections) | proved | 5 of 5 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
@@ -129,7 +129,7 @@ a loss or corruption of data, or a hang.
 | Follower slots once locked, against the leader's slots plus the offset | within 32 cycles | at most 17.4 cycles over the 12 two-processor tests that lock (holdover at 40 ppm), and at most 25.7 cycles in the model's self-test | `test` (`test-bil-*`), `test-bil-model` |
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 1,189 s (20 minutes) on an idle 8-core machine, of which 12 minutes are `make test`, 1 minute `make formal` and 7 minutes `make mutants`. 2,831 s (47 minutes) beside up to four layouts, with the run at the lowest scheduling priority | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,769 s (46 minutes) with a load average of 15 to 19 on the 8 cores, beside three layouts, the gate-level runs and other simulations. That run passed every step but the last, where mutant m30 could not be placed after its line moved. With the row's line set, `make mutants` was run again alone in the same clone. No run on an idle machine was made for this feature | `.ci/run` |
 
 ## Known issues
 
