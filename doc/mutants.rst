@@ -132,11 +132,14 @@ branch of CTRL) from line 161 to 180, and its text also stands in the branches o
 IRQ_ENABLE, so the run could not place the row by its text and reported its line as gone. Its line number
 was set to 180, and m30 was run there alone and killed.
 
-All 30 rows of the first four draws build, and 15 of them are control rows. In the last complete ``make mutants``, in a clean
-clone, 26 rows were killed, m05 and m29 survived under their waivers with their proofs passing, and m32
-and m33 survived as known issues with their proofs passing. Its rows took 257 s of wall time with eight
-jobs on an otherwise idle machine, and the whole target with its proofs 7 minutes. The register of the effective period moved the line of m33
-from 41 to 42, and the run placed the row by its text.
+All 46 rows build, and 23 of them are control rows. The last complete ``.ci/run``, in a clean clone on a
+machine with a load average of 15 to 19 on eight cores, killed 40 rows, m05 and m29 survived under their
+waivers, m32, m33 and m44 survived as known issues, and m30 was reported as lost before its line was set.
+``make mutants`` was then run alone in the same clone with the line of m30 set: 41 rows were killed, with
+the same survivors and their proofs passing, in 472 s of wall time for the rows with eight jobs and 665 s
+for the whole target. m44 is equivalent by reasoning and has no proof (README, Known issues). Before this
+feature, the 30 rows took 257 s on an otherwise idle machine. The register of the effective period moved
+the line of m33 from 41 to 43 by now, and the run places the row by its text.
 
 .. list-table::
    :header-rows: 1
@@ -332,7 +335,7 @@ from 41 to 42, and the run placed the row by its text.
      - survived, waived as equivalent
    * - m30
      - ctl
-     - ``wci_ctl_regs.sv:161``
+     - ``wci_ctl_regs.sv:180``
      - datapath
      - ``live_read_only = 1'b0;``
      - ``live_read_only = 1'b1;``
@@ -359,6 +362,118 @@ from 41 to 42, and the run placed the row by its text.
      - ``assign spacing = cfg_i.spacing < 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg_i.spacing;``
      - ``assign spacing = cfg_i.spacing <= 8'(SPACING_MIN_TICKS) ? 8'(SPACING_MIN_TICKS) : cfg_i.spacing;``
      - survived, equivalent, known issue
+   * - m34
+     - bil
+     - ``wci_bil.sv:615``
+     - control
+     - ``end else if (tx_index_next >= CountW'(BIL_SYNC_BITS + BIL_PAYLOAD_BITS)) begin``
+     - ``end else if (tx_index_next >= CountW'(BIL_SYNC_BITS - BIL_PAYLOAD_BITS)) begin``
+     - killed
+   * - m35
+     - bil
+     - ``wci_bil.sv:477``
+     - control
+     - ``mismatch_event_q <= judge && message_valid && !hop_match;``
+     - ``mismatch_event_q <= judge && message_valid || !hop_match;``
+     - killed
+   * - m36
+     - bil
+     - ``wci_bil.sv:179``
+     - control
+     - ``if (rx_index >= CountW'(BIL_SYNC_BITS)``
+     - ``if (rx_index > CountW'(BIL_SYNC_BITS)``
+     - killed
+   * - m37
+     - bil
+     - ``wci_bil.sv:470``
+     - control
+     - ``end else if (restart) begin``
+     - ``end else if (!(restart)) begin``
+     - killed
+   * - m38
+     - bil
+     - ``wci_bil.sv:440``
+     - control
+     - ``if (tick_i.sample && follower) begin``
+     - ``if (!(tick_i.sample && follower)) begin``
+     - killed
+   * - m39
+     - bil
+     - ``wci_bil.sv:143``
+     - control
+     - ``assign timestamp = rx_bit && rx_index == CountW'(BIL_SYNC_BITS - 1);``
+     - ``assign timestamp = rx_bit && rx_index == CountW'(BIL_SYNC_BITS + 1);``
+     - killed
+   * - m40
+     - bil
+     - ``wci_bil.sv:571``
+     - datapath
+     - ``end else if (send) begin``
+     - ``end else if (!(send)) begin``
+     - killed
+   * - m41
+     - bil
+     - ``wci_bil.sv:304``
+     - datapath
+     - ``run_q          <= '0;``
+     - ``run_q          <= '1;``
+     - killed
+   * - m42
+     - bil
+     - ``wci_bil.sv:157``
+     - datapath
+     - ``end else if (rx_bit) begin``
+     - ``end else if (!(rx_bit)) begin``
+     - killed
+   * - m43
+     - bil
+     - ``wci_bil.sv:306``
+     - datapath
+     - ``freq_q         <= '0;``
+     - ``freq_q         <= '1;``
+     - killed
+   * - m44
+     - bil
+     - ``wci_bil.sv:308``
+     - datapath
+     - ``since_q        <= '0;``
+     - ``since_q        <= '1;``
+     - survived, equivalent (known issue)
+   * - m45
+     - bil
+     - ``wci_bil.sv:174``
+     - datapath
+     - ``if (rx_index == '0) begin``
+     - ``if (!(rx_index == '0)) begin``
+     - killed
+   * - m46
+     - ctl
+     - ``wci_ctl_regs.sv:423``
+     - control
+     - ``discard_count_q != '1);``
+     - ``discard_count_q != '0);``
+     - killed
+   * - m47
+     - ctl
+     - ``wci_ctl_timebase.sv:82``
+     - control
+     - ``assign coarse_last = slot_q && !coarse_held_q;``
+     - ``assign coarse_last = slot_q && coarse_held_q;``
+     - killed
+   * - m48
+     - ctl
+     - ``wci_ctl_timebase.sv:121``
+     - datapath
+     - ``end else if (cycle_d == '0) begin``
+     - ``end else if (!(cycle_d == '0)) begin``
+     - killed
+   * - m49
+     - stim
+     - ``wci_stim_checker.sv:160``
+     - datapath
+     - ``prev_start_q <= prev_start_q - time_t'(step_ticks_q);``
+     - ``prev_start_q <= prev_start_q + time_t'(step_ticks_q);``
+     - killed
 
 Row m16 survived its first run because no test looked at ``status_o.stimulating``. The wci_stim
 testbench now writes ``status_o.stimulating`` and ``status_o.lockout`` near the end of every frame,
