@@ -137,7 +137,7 @@ machine with a load average of 15 to 19 on eight cores, killed 40 rows, m05 and 
 waivers, m32, m33 and m44 survived as known issues, and m30 was reported as lost before its line was set.
 ``make mutants`` was then run alone in the same clone with the line of m30 set: 41 rows were killed, with
 the same survivors and their proofs passing, in 472 s of wall time for the rows with eight jobs and 665 s
-for the whole target. m44 is equivalent by reasoning and has no proof (README, Known issues). Before this
+for the whole target. m44 is equivalent by reasoning, has no proof, and is listed among the known issues. Before this
 feature, the 30 rows took 257 s on an otherwise idle machine. The register of the effective period moved
 the line of m33 from 41 to 43 by now, and the run places the row by its text.
 
