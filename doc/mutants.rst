@@ -123,23 +123,23 @@ in the rebuilt checker, so the run could not place the row by its text. Its line
 where the same statement moves the checker's previous pulse back at a window, as on the line it was
 drawn from.
 
-A fifth draw for bilateral synchronization, ``draw.py --units bil ctl stim sel --rows 16
---changed-since 6e8d844`` (6e8d844 is the last commit of release 1.0), took 12 rows for wci_bil, 3 for
-wci_ctl and 1 for wci_stim (m34 to m49, 8 control rows). Its candidates were 241 lines of wci_bil, 62 of
-wci_ctl, 23 of wci_stim and 4 of wci_sel, so wci_sel got none. The rows were committed before any of
-them was run. The new live registers of wci_ctl moved the statement of m30 (``live_read_only = 1'b0`` in the
-branch of CTRL) from line 161 to 180, and its text also stands in the branches of IRQ_STATUS and
-IRQ_ENABLE, so the run could not place the row by its text and reported its line as gone. Its line number
-was set to 180, and m30 was run there alone and killed.
+A fifth draw for bilateral synchronization, ``draw.py --units bil ctl stim sel --rows 16 --changed-since
+6e8d844`` (6e8d844 is the last commit of release 1.0), took 12 rows for wci_bil, 3 for wci_ctl and 1 for
+wci_stim (m34 to m49, 8 control rows). Its candidates were 241 lines of wci_bil, 62 of wci_ctl, 23 of
+wci_stim and 4 of wci_sel, so wci_sel got none. The rows were committed before any of them was run. The
+new live registers of wci_ctl moved the statement of m30 (``live_read_only = 1'b0`` in the branch of
+CTRL) from line 161 to 180, and its text also stands in the branches of IRQ_STATUS and IRQ_ENABLE, so the
+run could not place the row by its text and reported its line as gone. Its line number was set to 180,
+and m30 was run there alone and killed.
 
 All 46 rows build, and 23 of them are control rows. The last complete ``.ci/run``, in a clean clone on a
 machine with a load average of 15 to 19 on eight cores, killed 40 rows, m05 and m29 survived under their
 waivers, m32, m33 and m44 survived as known issues, and m30 was reported as lost before its line was set.
 ``make mutants`` was then run alone in the same clone with the line of m30 set: 41 rows were killed, with
 the same survivors and their proofs passing, in 472 s of wall time for the rows with eight jobs and 665 s
-for the whole target. m44 is equivalent by reasoning, has no proof, and is listed among the known issues. Before this
-feature, the 30 rows took 257 s on an otherwise idle machine. The register of the effective period moved
-the line of m33 from 41 to 43 by now, and the run places the row by its text.
+for the whole target. m44 is equivalent by reasoning, has no proof, and is listed among the known issues.
+Before this feature, the 30 rows took 257 s on an otherwise idle machine. The register of the effective
+period moved the line of m33 from 41 to 43 by now, and the run places the row by its text.
 
 .. list-table::
    :header-rows: 1
