@@ -106,8 +106,8 @@ a loss or corruption of data, or a hang.
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400 | `test-top-latency`, `test-top-latency-all-channel` |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
-| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.47 % over 0.5 s (9.25 % with gated rows counted at their parent clock) | `activity-full` |
-| Enabled flop-cycles, same workload and basis over 80 ms | | 1.47 % (9.25 % with gated rows counted at their parent clock) | `test-top-activity` |
+| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.47 % over 0.5 s (9.25 % with gated rows counted at their parent clock), measured on the RTL of release 1.0 and not rerun since | `activity-full` |
+| Enabled flop-cycles, same workload and basis over 80 ms | | 2.75 % of 25,449 flops (11.10 % with gated rows counted at their parent clock). The check takes unit clock edges only for wci_pdm to wci_link, so it counts the 294 flops of wci_bil in every cycle, although with the role off that unit gets no clock edge. On the RTL of release 1.0 it gave 1.47 % | `test-top-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.09 ns large, +3.95 ns small | `synth` |
@@ -144,6 +144,7 @@ a loss or corruption of data, or a hang.
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
 | An image parity error is not provoked at the top level | The block computes parity on every host write, so only the depth bound raises the image-error interrupt in irq-image-error |
+| The activity check counts wci_bil at the ungated clock | It reads the unit clock enables of wci_pdm to wci_link only, so the figure is too high by the 294 flops of wci_bil, about 1.2 points |
 | The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
 | In the random-configuration tests the implant checks the looser of the old and the new rules (gap, spacing, widths and charge limits) from a commit until the first frame under the new values | The frames around a commit can carry either configuration. A frame that meets only the rules it was not made under is caught by the model comparison alone (Top-level verification, section Random configurations) |
