@@ -1,6 +1,8 @@
 import bisect
 from collections import Counter, defaultdict
 
+from wci_model import crc16_ccitt, from_bits, to_bits
+
 SYNC_WORD = 0x4E
 SYNC_BITS = 8
 PAYLOAD_BITS = 18
@@ -37,37 +39,16 @@ class LogError(Exception):
 
 # message coding
 
-def crc16(bits):
-    register = 0xFFFF
-    for bit in bits:
-        feedback = ((register >> 15) & 1) ^ bit
-        register = (register << 1) & 0xFFFF
-        if feedback:
-            register ^= 0x1021
-    return register
-
-
-def to_bits(value, width):
-    return [(value >> (width - 1 - index)) & 1 for index in range(width)]
-
-
-def from_bits(bits):
-    value = 0
-    for bit in bits:
-        value = (value << 1) | bit
-    return value
-
-
 def encode(role_bit, hop, slot, status):
     payload = [role_bit] + to_bits(hop - 1, 5) + to_bits(slot % 256, 8) + to_bits(status, 4)
-    return to_bits(SYNC_WORD, SYNC_BITS) + payload + to_bits(crc16(payload), 16)
+    return to_bits(SYNC_WORD, SYNC_BITS) + payload + to_bits(crc16_ccitt(payload), 16)
 
 
 def decode(bits):
     if len(bits) != MESSAGE_BITS or from_bits(bits[:SYNC_BITS]) != SYNC_WORD:
         return None
     payload = bits[SYNC_BITS:SYNC_BITS + PAYLOAD_BITS]
-    if crc16(payload) != from_bits(bits[SYNC_BITS + PAYLOAD_BITS:]):
+    if crc16_ccitt(payload) != from_bits(bits[SYNC_BITS + PAYLOAD_BITS:]):
         return None
     return {"role": payload[0], "hop": from_bits(payload[1:6]) + 1, "slot": from_bits(payload[6:14]),
             "status": from_bits(payload[14:18])}

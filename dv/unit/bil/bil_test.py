@@ -15,30 +15,14 @@ TICK = 32
 BOUNDARY_PHASE = 512
 SLOT_PHASE = 2912
 FIRST_BOUNDARY = 7 * SAMPLE + BOUNDARY_PHASE
-SYNC = 0x4E
 TX_DELAY_TICKS = 16
 SYNC_BITS = 8
 
-CHECKER = os.path.join(os.path.dirname(__file__), "..", "..", "model", "check_bil.py")
+MODEL_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model")
+CHECKER = os.path.join(MODEL_DIR, "check_bil.py")
 
-
-def field(value, width):
-    return [(value >> (width - 1 - i)) & 1 for i in range(width)]
-
-
-def crc16(bits):
-    crc = 0xFFFF
-    for b in bits:
-        feedback = ((crc >> 15) & 1) ^ b
-        crc = (crc << 1) & 0xFFFF
-        if feedback:
-            crc ^= 0x1021
-    return crc
-
-
-def message(role, hop, slot, status):
-    payload = [role] + field(hop - 1, 5) + field(slot & 0xFF, 8) + field(status, 4)
-    return field(SYNC, 8) + payload + field(crc16(payload), 16)
+sys.path.insert(0, MODEL_DIR)
+from wci_bil_model import encode as message  # noqa: E402
 
 
 def words(role=0, interval=1, offset=0, latency=0, lock_window=16, unlock_window=64,
