@@ -150,18 +150,17 @@ module wci_tb;
   ) u_implant (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .sync_rst_ni  (1'b1),
+      .link_bit_i   (1'b0),
       .link_data_i  (link_data),
       .link_active_i(link_active),
 `ifdef WCI_GATE_LEVEL
-      .fault_i      (fault_replay)
+      .fault_i      (fault_replay),
 `else
-      .fault_i      (32'(u_dut.electrode_fault))
+      .fault_i      (32'(u_dut.electrode_fault)),
 `endif
-  );
-
-  wci_tb_bt u_bt (
-      .strobe_o(bt_strobe),
-      .data_o  (bt_data)
+      .bt_strobe_o  (bt_strobe),
+      .bt_data_o    (bt_data)
   );
 
   wci_tb_monitor u_monitor (.clk_i(clk));
@@ -442,11 +441,11 @@ module wci_tb;
           count = $sscanf(line, "%s %f %d %s", command, value, a, text);
           for (int i = 0; i < text.len(); i++) frame_bits.push_back(text[i] == "1");
           fork
-            u_bt.send(frame_bits, value, int'(a));
+            u_implant.u_bt.send(frame_bits, value, int'(a));
           join_none
         end
         "bt_wait": begin
-          wait (!u_bt.busy);
+          wait (!u_implant.u_bt.busy);
         end
         "finish": begin
           break;

@@ -1,12 +1,18 @@
 module wci_tb_implant #(
+    parameter string       SIDE        = "",
     parameter int unsigned ELECTRODES  = 22,
-    parameter int unsigned SPACING_MIN = 63
+    parameter int unsigned SPACING_MIN = 63,
+    parameter bit          TICK_GRID   = 1'b0
 ) (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        link_data_i,
-    input logic        link_active_i,
-    input logic [31:0] fault_i
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        sync_rst_ni,
+    input  logic        link_bit_i,
+    input  logic        link_data_i,
+    input  logic        link_active_i,
+    input  logic [31:0] fault_i,
+    output logic        bt_strobe_o,
+    output logic        bt_data_o
 );
 
   import wci_tb_pkg::*;
@@ -28,9 +34,24 @@ module wci_tb_implant #(
   int charge_limit[32];
   int unsigned width_allowed[$];
 
-  // reset bookkeeping from the test program
+  // reset bookkeeping from the test program, release_cycle is set by the testbench
   bit expect_restart = 1'b1;
   longint release_cycle = 0;
+  longint release_time = 0;
+
+  // Without TICK_GRID the time is the cycle count and a frame's bits are 32 cycles apart from its
+  // first cycle. With TICK_GRID it is the time on the link tick grid, in 32 parts of a tick. A tick
+  // starts in a link_bit cycle of the block, so a tick lengthened or shortened by a fine correction
+  // still counts as one tick and the pulse rules hold on the tick timeline. In reset the ticks are
+  // counted every 32 cycles.
+  longint unsigned own_cycle = 0;
+  longint tick_count = 0;
+  int unsigned phase = 0;
+  longint now = 0;
+  bit tick_known = 1'b0;
+  logic sync_q = 1'b0;
+  int unsigned tick_short = 0;
+  int unsigned tick_long = 0;
 
   // back-telemetry answers
   int unsigned impedance[32];
@@ -57,9 +78,19 @@ module wci_tb_implant #(
   longint frame_start = 0;
   bit bits[$];
 
-  // fault bits while a frame is received, as the cycles in which they changed
+  // fault bits while a frame is received, as the times at which they changed
   longint fault_cycle[$];
   logic [31:0] fault_value[$];
+
+  wci_tb_bt u_bt (
+      .strobe_o(bt_strobe_o),
+      .data_o  (bt_data_o)
+  );
+
+  function automatic void fail(string message);
+    if (SIDE == "") wci_tb_pkg::fail(message);
+    else wci_tb_pkg::fail($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
+  endfunction
 
   initial begin
     for (int e = 0; e < 32; e++) begin
@@ -183,7 +214,7 @@ module wci_tb_implant #(
       $fdisplay(
           log_fd,
           "%0d answer %0d %0d %0d %0d",
-          cycle,
+          now,
           (request >> 5) & 3,
           request & 31,
           impedance[request&31],
@@ -197,10 +228,11 @@ module wci_tb_implant #(
     end else begin
       repeat (answer_delay_ticks * BitCycles) @(negedge clk_i);
     end
-    wci_tb.u_bt.send(frame_bits, answer_period_ns, flip);
+    u_bt.send(frame_bits, answer_period_ns, flip);
+    // the answer ends between clock edges, where only the cycle count is up to date
     if (log_fd != 0)
-      $fdisplay(log_fd, "%0d answer_end %0d %0d %0d %0d %0d", cycle, fields[55:54], fields[52:48],
-                fields[47:32], flip >= 0, fields[31:0]);
+      $fdisplay(log_fd, "%0d answer_end %0d %0d %0d %0d %0d", TICK_GRID ? now : longint'(own_cycle),
+                fields[55:54], fields[52:48], fields[47:32], flip >= 0, fields[31:0]);
   endtask
 
   function automatic void decode();
@@ -348,11 +380,11 @@ module wci_tb_implant #(
              electrode
              ));
       end
-      if (epoch < release_cycle + longint'(HoldoffTicks) * BitCycles) begin
+      if (epoch < release_of() + longint'(HoldoffTicks) * BitCycles) begin
         fail($sformatf(
              "implant: pulse in frame at %0d with epoch %0d ticks after release, inside the hold-off",
              frame_start,
-             (epoch - release_cycle) / BitCycles
+             (epoch - release_of()) / BitCycles
              ));
       end
       // wci_link takes a record up to 40 ticks before its presence bit is loaded (the first record not
@@ -395,34 +427,79 @@ module wci_tb_implant #(
     end
   end
 
-  // bits change every 32 cycles; each is sampled in the middle
+  always @(posedge clk_i) own_cycle++;
+
+  function automatic longint release_of();
+    return TICK_GRID ? release_time : release_cycle;
+  endfunction
+
+  // without the tick grid the first cycle of a frame has phase 1, like the first cycle of a tick
+  function automatic void count_cycle();
+    now = longint'(own_cycle);
+    if (receiving) phase = int'((now - frame_start) % BitCycles) + 1;
+    else phase = 1;
+  endfunction
+
+  // A tick out of reset lasts 32 cycles, or 31 or 33 in a sample with a fine correction.
+  function automatic void count_tick();
+    if (sync_rst_ni === 1'b1 && !sync_q) begin
+      if (link_bit_i !== 1'b1) fail("implant: no link tick in the first cycle after reset");
+      tick_count++;
+      phase = 0;
+      release_time = tick_count * BitCycles;
+      tick_known = 1'b0;
+    end else if (sync_rst_ni === 1'b1 && link_bit_i === 1'b1) begin
+      if (tick_known && (phase + 1 < BitCycles - 1 || phase + 1 > BitCycles + 1))
+        fail($sformatf("implant: link tick of %0d cycles", phase + 1));
+      if (tick_known && phase + 1 < BitCycles) tick_short++;
+      if (tick_known && phase + 1 > BitCycles) tick_long++;
+      tick_count++;
+      phase = 0;
+      tick_known = 1'b1;
+    end else if (sync_rst_ni !== 1'b1 && phase >= BitCycles - 1) begin
+      tick_count++;
+      phase = 0;
+    end else begin
+      phase++;
+      if (sync_rst_ni === 1'b1 && phase > BitCycles + 1) begin
+        fail($sformatf("implant: no link tick for %0d cycles", phase));
+        tick_known = 1'b0;
+      end
+    end
+    now = tick_count * BitCycles + longint'(phase);
+    sync_q = sync_rst_ni === 1'b1;
+  endfunction
+
+  // A bit changes at the edge that ends a link tick cycle and is sampled half a tick later.
   always @(negedge clk_i) begin
+    if (TICK_GRID) count_tick();
+    else count_cycle();
     if (!link_active_i && link_data_i === 1'b1) fail("implant: link data high while not active");
     if ($isunknown({link_active_i, link_data_i})) fail("implant: link output unknown");
     if (link_active_i && !active_q) begin
+      if (TICK_GRID && phase != 1)
+        fail($sformatf("implant: link_active rose %0d cycles into a tick", phase));
       receiving   = 1'b1;
-      frame_start = longint'(cycle);
+      frame_start = now;
       bits.delete();
       fault_cycle.delete();
       fault_value.delete();
     end
     if (receiving && (fault_value.size() == 0 || fault_i !== fault_value[$])) begin
-      fault_cycle.push_back(longint'(cycle));
+      fault_cycle.push_back(now);
       fault_value.push_back(fault_i);
     end
     if (receiving) begin
-      longint phase;
-      phase = longint'(cycle) - frame_start;
-      if (phase % BitCycles == 0) begin
-        if (!link_active_i) begin
+      if (phase == 1) begin
+        if (now != frame_start && !link_active_i) begin
           receiving = 1'b0;
           decode();
         end
       end else if (link_active_i !== active_q) begin
-        fail($sformatf("implant: link_active changed off the bit grid at %0d", cycle));
+        fail($sformatf("implant: link_active changed off the bit grid at %0d", now));
         receiving = 1'b0;
       end
-      if (receiving && phase % BitCycles == BitCycles / 2) bits.push_back(link_data_i);
+      if (receiving && phase == BitCycles / 2 + 1) bits.push_back(link_data_i);
       if (receiving && bits.size() > 4200) begin
         fail("implant: frame longer than 4200 bits");
         receiving = 1'b0;

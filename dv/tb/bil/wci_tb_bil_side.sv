@@ -117,10 +117,11 @@ module wci_tb_bil_side #(
       .pslverr_i(pslverr)
   );
 
-  wci_tb_bil_implant #(
+  wci_tb_implant #(
       .SIDE       (SIDE),
       .ELECTRODES (ELECTRODE_COUNT),
-      .SPACING_MIN(SPACING_MIN_TICKS)
+      .SPACING_MIN(SPACING_MIN_TICKS),
+      .TICK_GRID  (1'b1)
   ) u_implant (
       .clk_i        (clk),
       .rst_ni       (rst_n),
