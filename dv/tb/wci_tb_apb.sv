@@ -18,6 +18,9 @@ module wci_tb_apb (
   int unsigned wait_states_max = 0;
   int unsigned transfers = 0;
   int log_fd = 0;
+  longint unsigned own_cycle = 0;
+
+  always @(posedge clk_i) own_cycle++;
 
   initial begin
     paddr_o = '0;
@@ -67,7 +70,7 @@ module wci_tb_apb (
     penable_o = 1'b0;
     transfers++;
     if (log_fd != 0) begin
-      $fdisplay(log_fd, "%0d %s %04h %08h %h %0d %0d", cycle, write ? "w" : "r", addr,
+      $fdisplay(log_fd, "%0d %s %04h %08h %h %0d %0d", own_cycle, write ? "w" : "r", addr,
                 write ? wdata : rdata, strb, error, waits);
     end
   endtask
