@@ -396,13 +396,27 @@ class Checker:
         self.setup = json.load(open(os.path.join(folder, "setup.json")))
         self.events = parse_monitor(os.path.join(folder, "monitor.log"))
         self.apb = parse_apb(os.path.join(folder, "apb.log"))
-        self.frames, self.answers, self.dropped = parse_link(os.path.join(folder, "link.log"))
+        self.frames, self.answers, self.dropped = self.read_link()
         self.config = Config(self.build, self.blocks)
         self.stats = {}
         self.end_cycle = max((c for c, tag, _ in self.events if tag == "END"), default=0)
 
     def count(self, name, amount=1):
         self.stats[name] = self.stats.get(name, 0) + amount
+
+    # the nominal timebase, which a steered processor replaces with its own
+    def read_link(self):
+        return parse_link(os.path.join(self.folder, "link.log"))
+
+    def boundary_after(self, cycle, hop):
+        return cycle + 4000 * hop
+
+    def slot_after(self, boundary):
+        return boundary + 2400
+
+    def record_bit(self, slot):
+        """Cycle in which the first bit of the first record of the frame sent at a slot goes out."""
+        return slot + 1 + 32 * 31
 
     # main replay
     def run(self):
@@ -600,7 +614,7 @@ class Checker:
             self.stim.rebuild(self.config.limit_active, self.config.field("stim", "width"))
         model_hop = self.config.field("ctl", "hop")
         r.expect("commit", hop == model_hop, "tick hop %d at %d, model %d" % (hop, cycle, model_hop))
-        self.next_boundary = cycle + 4000 * hop
+        self.next_boundary = self.boundary_after(cycle, hop)
         crossings = self.zc.boundary(commit)
         if self.config.swap_pending and (self.frame is None or self.frame.get("voted", True)):
             self.config.active_image ^= 1
@@ -1225,8 +1239,8 @@ def measured_boundaries(checker, start):
     for cycle, tag, fields in checker.events:
         if tag != "TICK" or fields[0] != "boundary" or fields[1] != "1" or cycle < start:
             continue
-        slot = cycle + 2400
-        yield cycle, fields, slot, slot + 1 + 32 * 31, max((s for s in samples if s < cycle), default=None)
+        slot = checker.slot_after(cycle)
+        yield cycle, fields, slot, checker.record_bit(slot), max((s for s in samples if s < cycle), default=None)
 
 
 def check_latency(checker, results):

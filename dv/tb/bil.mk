@@ -1,5 +1,5 @@
 BIL_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv/tb/wci_tb_apb.sv \
-	dv/tb/wci_tb_bt.sv dv/unit/bil/wci_bil_logger.sv dv/tb/wci_tb_implant.sv \
+	dv/tb/wci_tb_bt.sv dv/unit/bil/wci_bil_logger.sv dv/tb/wci_tb_implant.sv dv/tb/wci_tb_monitor.sv \
 	dv/tb/bil/wci_tb_bil_radio.sv dv/tb/bil/wci_tb_bil_side.sv dv/tb/bil/wci_tb_bil.sv \
 	dv/formal/wci_link_sva.sv dv/formal/wci_arb_sva.sv
 BIL_GEN := python3 dv/tests/cases/gen_bil.py
@@ -24,6 +24,12 @@ BIL_LIST := \
 	reset-leader:large:65 \
 	reset-follower:large:60 \
 	sleep-one-side:large:55
+
+# a locked follower that runs the program of test-top-latency or test-top-activity
+BIL_WORKLOAD_LIST := \
+	latency:large:85 \
+	activity:large:110
+BIL_LIST += $(BIL_WORKLOAD_LIST)
 
 # up to 300 ms of acquisition each, on a binary without coverage and outside make test
 BIL_FULL_LIST := \

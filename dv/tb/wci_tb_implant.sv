@@ -78,6 +78,10 @@ module wci_tb_implant #(
   longint frame_start = 0;
   bit bits[$];
 
+  // cycles of the frame start and of the first record bit, logged when the time runs on the tick grid
+  longint start_cycle = 0;
+  longint record_cycle = -1;
+
   // fault bits while a frame is received, as the times at which they changed
   longint fault_cycle[$];
   logic [31:0] fault_value[$];
@@ -331,6 +335,7 @@ module wci_tb_implant #(
     if (log_fd != 0) begin
       $fdisplay(log_fd, "%0d frame %0d %0d %0d %0d %0d %0d %s", frame_start, kind, restart, seq,
                 hop, telemetry, record_count, raw_hex());
+      if (TICK_GRID) $fdisplay(log_fd, "%0d cycles %0d %0d", frame_start, start_cycle, record_cycle);
     end
 
     if (telemetry[7] && answer_enable && !silent[telemetry[4:0]]) begin
@@ -481,6 +486,8 @@ module wci_tb_implant #(
         fail($sformatf("implant: link_active rose %0d cycles into a tick", phase));
       receiving   = 1'b1;
       frame_start = now;
+      start_cycle = longint'(own_cycle);
+      record_cycle = -1;
       bits.delete();
       fault_cycle.delete();
       fault_value.delete();
@@ -499,6 +506,7 @@ module wci_tb_implant #(
         fail($sformatf("implant: link_active changed off the bit grid at %0d", now));
         receiving = 1'b0;
       end
+      if (receiving && phase == 1 && bits.size() == 31) record_cycle = longint'(own_cycle);
       if (receiving && phase == BitCycles / 2 + 1) bits.push_back(link_data_i);
       if (receiving && bits.size() > 4200) begin
         fail("implant: frame longer than 4200 bits");

@@ -256,6 +256,20 @@ CASES = {
 }
 
 
+def case_workload(test, logs, folder):
+    import check_follower
+
+    if not check_follower.check(folder):
+        raise Failed("the follower fails its single-processor checks")
+
+
+# cases that need the side's own logs from the test folder
+FOLDER_CASES = {
+    "bil-latency": case_workload,
+    "bil-activity": case_workload,
+}
+
+
 def main():
     if len(sys.argv) != 3:
         sys.exit("usage: check_bench.py <folder> <simulation exit status>")
@@ -271,6 +285,8 @@ def main():
             timebase(side, logs[side])
         if test["name"] in CASES:
             CASES[test["name"]](test, logs)
+        if test["name"] in FOLDER_CASES:
+            FOLDER_CASES[test["name"]](test, logs, folder)
     except Failed as failure:
         print("FAIL bench %s: %s" % (os.path.basename(folder.rstrip("/")), failure))
         sys.exit(1)

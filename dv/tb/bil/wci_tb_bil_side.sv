@@ -151,6 +151,9 @@ module wci_tb_bil_side #(
       .status_i     (u_dut.u_bil.status_o)
   );
 
+  // the records of the single-processor monitor, logged for a side that asks for them
+  wci_tb_monitor u_monitor (.clk_i(clk));
+
   function automatic void side_fail(string message);
     fail($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
   endfunction
@@ -232,6 +235,26 @@ module wci_tb_bil_side #(
       do @(negedge clk); while (!u_dut.rst_n);
       u_apb.write(addr, data, 4'hF, 1'b0);
     end
+  endtask
+
+  // chain trees whose every compare sees a feature equal to its threshold, as in the single-processor bench
+  task automatic trees_from_features(int unsigned depth, int unsigned trees, int unsigned image,
+                                     int unsigned feature_list[$]);
+    for (int unsigned tree = 0; tree < trees; tree++) begin
+      for (int unsigned level = 0; level < depth; level++) begin
+        int unsigned node = (level == 0) ? 0 : 2 * level - 1;
+        int unsigned left = 2 * level + 1;
+        int unsigned feature = feature_list[(level+tree)%feature_list.size()];
+        logic [31:0] word;
+        word = {3'b0, 5'(feature), 12'(u_monitor.features_latest[feature]), 4'b0, 8'(left)};
+        u_apb.write(16'h8000 | 16'({3'(tree), 1'(image), 8'(node)} << 2), word, 4'hF, 1'b0);
+        word = {1'b0, 1'b1, 2'b0, 4'd1, 24'o00000007};
+        u_apb.write(16'h8000 | 16'({3'(tree), 1'(image), 8'(left + 1)} << 2), word, 4'hF, 1'b0);
+      end
+      u_apb.write(16'h8000 | 16'({3'(tree), 1'(image), 8'(2 * depth - 1)} << 2), {
+                  1'b0, 1'b1, 2'b0, 4'd0, 24'o00000007}, 4'hF, 1'b0);
+    end
+    u_monitor.log_features("tree_thresholds");
   endtask
 
   task automatic run_program(string file_name);
@@ -345,6 +368,21 @@ module wci_tb_bil_side #(
         "mark": begin
           count = $sscanf(line, "%s %s", command, text);
           side_note({"mark ", text});
+          u_monitor.mark(text);
+        end
+        "monitor": begin
+          count = $sscanf(line, "%s %s", command, text);
+          open_monitor(text);
+        end
+        "trees_from_features": begin
+          int unsigned list[$];
+          int unsigned f[10];
+          count = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d", command, a, b, c, f[0], f[1],
+                          f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9]);
+          for (int i = 0; i < count - 4; i++) list.push_back(f[i]);
+          if (count < 5 || !u_monitor.features_seen)
+            side_fail("trees_from_features: no feature vector yet");
+          else trees_from_features(a, b, c, list);
         end
         "finish": begin
           break;
@@ -361,9 +399,19 @@ module wci_tb_bil_side #(
     if (u_implant.log_fd == 0) side_fail("cannot open the link log");
   endfunction
 
+  // the monitor and APB logs of this side, in its own cycles
+  function automatic void open_monitor(string log_dir);
+    u_monitor.open(log_dir);
+    u_apb.log_fd = $fopen({log_dir, "/apb.log"}, "w");
+    if (u_apb.log_fd == 0) side_fail("cannot open the APB log");
+  endfunction
+
   function automatic void close_logs();
     if (u_implant.log_fd != 0) $fclose(u_implant.log_fd);
     u_implant.log_fd = 0;
+    u_monitor.close();
+    if (u_apb.log_fd != 0) $fclose(u_apb.log_fd);
+    u_apb.log_fd = 0;
   endfunction
 
   function automatic void summary();

@@ -126,6 +126,25 @@ class Program(gen_top.Test):
             handle.write("\n".join(self.lines) + "\n")
 
 
+class WorkloadProgram(Program):
+    """A side that runs the program of a single-processor test, with its files in a folder of its own."""
+
+    audio = gen_top.Test.audio
+
+    def __init__(self, test, side):
+        super().__init__(test, side)
+        self.folder = test.folder
+        self.out_dir = os.path.join(test.folder, side.name)
+        os.makedirs(self.out_dir, exist_ok=True)
+
+    def save_program(self):
+        self.cmd("finish")
+        with open(os.path.join(self.folder, "%s.program.txt" % self.side.name), "w") as handle:
+            handle.write("\n".join(self.lines) + "\n")
+        with open(os.path.join(self.out_dir, "setup.json"), "w") as handle:
+            json.dump(self.setup, handle)
+
+
 class BilTest:
     """Two processors, their programs, the scene, the radio settings and test.json."""
 
@@ -151,6 +170,7 @@ class BilTest:
         self.expect = {}
         self.silences = {"a": [], "b": []}
         self.events = {"a": [], "b": []}
+        self.workloads = {}
 
     @property
     def leader_side(self):
@@ -231,6 +251,8 @@ class BilTest:
         return scenes
 
     def program(self, side_name, scene):
+        if side_name in self.workloads:
+            return self.workload_program(side_name)
         side = self.sides[side_name]
         program = Program(self, side)
         program.cmd("clock %.3f" % side.period)
@@ -261,6 +283,24 @@ class BilTest:
                 program.flush("bil")
                 program.commit()
         program.wait_until(ms(self.end_ms))
+        program.save_program()
+
+    def workload_program(self, side_name):
+        """Hop and role first, then the program of a single-processor test after a delay from the release."""
+        side = self.sides[side_name]
+        body, delay_ms = self.workloads[side_name]
+        program = WorkloadProgram(self, side)
+        program.cmd("clock %.3f" % side.period)
+        program.cmd("monitor %s" % program.out_dir)
+        program.cmd("release %d" % int(round(side.release_ps)))
+        program.field("ctl", "hop", self.hop)
+        program.flush("ctl")
+        program.bil_block(**self.bil(side_name))
+        program.commit()
+        if delay_ms:
+            program.wait_until(side.release_ps + ms(delay_ms))
+        program.mark("workload")
+        body(program)
         program.save_program()
 
     def radio(self):
@@ -401,6 +441,22 @@ def t_sleep_one_side(test):
     test.sleep(test.follower, 8.0, 30.0)
 
 
+def t_follower_workload(test, body, delay_ms):
+    # one coarse step of a sample, then a fine acquisition of the rest, both before the measured window
+    test.place(CYCLES_PER_SAMPLE + 9)
+    test.workloads[test.follower] = (body, delay_ms)
+    # the leader has no workload and sleeps in silence over its whole scene
+    test.sleep(test.leader, 0.0, test.end_ms + 3.0)
+    test.expect.update({"lock_within_ms": test.lock_ms, "locked_error_cycles": 32, "stays_locked": True,
+                        "coarse_min": 1,
+                        "no_events": {test.leader: ["conflict", "mismatch", "lock", "unlock"],
+                                      test.follower: ["conflict", "mismatch", "unlock"]}})
+
+
+# the programs and seeds of the single-processor tests, so a follower draws the same audio and trees
+LATENCY_BODY, LATENCY_SEED = gen_top.TESTS["latency"]
+ACTIVITY_BODY, ACTIVITY_SEED = gen_top.TESTS["activity"]
+
 # name: body, build, seed, hop, leader, follower ppm, offset, end ms, lock bound ms, relock ms, options
 TESTS = {
     "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 24.0, 16.0, 0, {}),
@@ -420,6 +476,11 @@ TESTS = {
     "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 40.0, 8.0, 28.0, {}),
     "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 8.0, 0,
                            {"sleep_samples": 160}),
+    # the activity window starts 10 ms into its program, so that program waits 3 ms for the lock
+    "bil-latency": (lambda t: t_follower_workload(t, LATENCY_BODY, 0.0), "large", LATENCY_SEED, 16, "a", 50.0,
+                    0, 4.0, 12.0, 0, {"sleep_samples": 24}),
+    "bil-activity": (lambda t: t_follower_workload(t, ACTIVITY_BODY, 3.0), "large", ACTIVITY_SEED, 16, "a",
+                     50.0, 0, 4.0, 12.0, 0, {"sleep_samples": 24}),
 }
 
 
