@@ -168,6 +168,8 @@ def check(folder):
             for name in ("fft_frames", "env_frames", "feat_frames", "tree_frames", "strategy_checked",
                          "sel_records", "map_records"):
                 results.expect("testbench", stats.get(name, 0) > 0, "no %s checked" % name)
+            # the accessory check counts sample periods of 4,000 cycles and is left out
+            check_top.check_decimator(checker, results)
         if "no_drop" in checks:
             results.expect("frames", stats.get("drop_events", 0) == 0, "%d drops" % stats.get("drop_events", 0))
         offsets = check_timebase(checker, results)
