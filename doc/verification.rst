@@ -817,9 +817,13 @@ options, assertions and random initial state.
        message that starts in a loss window is lost, and a bit whose strobe falls in a bit-error window
        of its receiver is inverted
    * - Implant
-     - ``wci_tb_bil_implant.sv``
-     - The implant model of the top-level testbench with its rules, keeping time on the link ticks of its
-       side and sending its back-telemetry answers from a sender of its own
+     - ``dv/tb/wci_tb_implant.sv``
+     - The implant model of the top-level testbench with ``TICK_GRID`` set, so that it keeps time on the
+       link ticks of its side. Both testbenches send the back-telemetry answers from the sender inside it
+   * - Monitor
+     - ``dv/tb/wci_tb_monitor.sv``
+     - The monitor of the top-level testbench. A side whose program starts with ``monitor <folder>`` writes
+       ``monitor.log`` and ``apb.log`` to that folder in the cycles of its own clock
    * - Bench check
      - ``check_bench.py``
      - The simulation passed with no assertion and no testbench error, the timebase of both sides is
@@ -834,11 +838,14 @@ level at ``bin_tx_o`` or ``bin_active_o``, on ``bin_tx_o`` high between messages
 window that met no message or bit.
 
 A fine correction makes one link tick 31 or 33 cycles long, and the pulse rules of the implant are given in
-ticks. The bench implant therefore keeps time in 32 parts of a tick counted from the ``tick.link_bit`` cycles
-of its side, so a corrected tick still counts as one tick, and it counts a tick every 32 cycles in reset. It
-samples each bit half a tick after it changes. It fails when a tick is shorter than 31 or longer than 33 cycles,
-when no tick comes in the first cycle after the synchronized reset, and when ``link_active_o`` rises other
-than one cycle into a tick. The numbers of ticks of 31 and 33 cycles are printed with the result.
+ticks. The implant of a side therefore keeps time in 32 parts of a tick counted from the ``tick.link_bit``
+cycles of its side, so a corrected tick still counts as one tick, and it counts a tick every 32 cycles in
+reset. It samples each bit half a tick after it changes. It fails when a tick is shorter than 31 or longer
+than 33 cycles, when no tick comes in the first cycle after the synchronized reset, and when ``link_active_o``
+rises other than one cycle into a tick. The numbers of ticks of 31 and 33 cycles are printed with the result.
+Each frame of its log is followed by a ``cycles`` line with the cycles in which the frame and its first record
+bit started. In the top-level testbench ``TICK_GRID`` is not set, and the implant keeps time on its cycle
+count with the bits of a frame 32 cycles apart from its first cycle.
 
 ``check_bench.py`` checks the timebase of each side from its sample, slot, fine and coarse lines. A sample
 period has 4,000 cycles, or 4,001 or 3,999 when it contains the first c = 2001 after a lengthening or
@@ -1032,7 +1039,7 @@ Tests
 ``check_bil.py --pair``, and it fails when either check fails. A test passes only when the simulation
 finished with no assertion or testbench error, which includes the implant rules and pin phases of both sides
 and the radio checks, the bench check passed, and the model replayed both logs without a mismatch and met
-the expectations of ``test.json``. The 13 tests of ``dv/tb/bil.mk`` below run in ``make test``, on a binary
+the expectations of ``test.json``. The 15 tests of ``dv/tb/bil.mk`` below run in ``make test``, on a binary
 with coverage whose data are merged with those of the other tests. ``make bil-full`` runs the two lock tests
 of 300 ms on a binary without coverage, outside ``make test``.
 
@@ -1122,6 +1129,17 @@ the error is the follower's phase error at the leader's first message.
      - +50 ppm, error 5 cycles, sleep after 160 quiet samples. The follower's scene is silent from 8 to 30
        ms
      - Lock within 8 ms. The follower must fall asleep while locked
+   * - latency
+     - large, 16, 73 ms
+     - +50 ppm, error 4,009 cycles, so that a coarse step of one sample leaves 9 cycles. The leader sleeps
+       in silence. The follower commits hop and role and then runs the program of test-top-latency
+     - Lock within 12 ms, at least one coarse step. The checks of a follower workload below, with the
+       latency check of test-top-latency
+   * - activity
+     - large, 16, 94 ms
+     - As latency, with the program of test-top-activity from 3 ms after the release, so that the follower
+       is locked when the activity window starts
+     - As latency, with the activity check of test-top-activity
 
 ``make test-bil-lock-hop4 test-bil-hop-one-side JOBS=2`` passed both tests with the figures below. In
 lock-hop4 the follower made one coarse step and 146 fine corrections. During its acquisition the radio
@@ -1142,6 +1160,59 @@ dropped one message of side a whole and cut one of side b after 5 bits, which si
      - 3.502
      - 7.1
      - 17
+
+Follower workloads
+------------------
+
+The targets of latency and activity must hold on a locked follower as well. In bil-latency and
+bil-activity side b runs the program of test-top-latency or test-top-activity with its seed, so its audio,
+tables and trees are those of the single-processor test. The follower writes the hop, the BIL block and a
+commit first, and the program of the single-processor test then commits again at its own place. The
+generator writes that program's stimulus and ``setup.json`` to the folder ``b`` of the test, where the
+monitor writes its logs.
+
+``check_bench.py`` runs ``check_follower.py`` for both tests. It runs the checker of the top-level tests
+(``dv/model/check_top.py``) on the follower's logs, with the timebase of the follower in place of the
+nominal one:
+
+* The next boundary lies at c = 512 of the sample period that comes hop + k sample periods later, with the
+  sample periods and the coarse step k of the closing slot from the bil log.
+* The slot of a boundary is the next slot of the monitor log, and it must lie 2,400 cycles after the
+  boundary, or 2,399 or 2,401 when the sample period of the boundary is shortened or lengthened.
+* The frames are taken from the implant log with the cycle of their start, and the first record bit from
+  its ``cycles`` line.
+
+The decimators and every stage from the FFT to the mapped records are compared with the model as in the
+top-level tests. The scheduler and link models keep the nominal timebase and have no coarse step, so the
+pulse records and slot decisions of the follower are not compared, and the accessory check, which counts
+sample periods of 4,000 cycles, is not run. The implant rules check every frame of the follower on its tick
+grid. The latency and activity are then measured with ``check_latency`` and ``check_activity`` of the
+top-level checker, unchanged, with their bounds of 4,096 cycles and 8 %. The test also fails when the
+follower is not locked before the measured window, loses lock, has no coarse step before the window, or has
+a frame interval in the window without a fine correction.
+
+The follower gave the figures below, in the runs of the Suite schedule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - test-top-latency or test-top-activity
+     - Follower
+     - Make target
+   * - Latency, last sample to first record bit, worst of 36 frames
+     - 3,825 cycles
+     - 3,825 cycles, with 119 of the 575 sample periods of the window corrected by a cycle and the slots
+       2,399 or 2,400 cycles after their boundaries
+     - ``test-bil-latency``
+   * - Enabled flop-cycles over 80 ms (gated rows counted at their parent clock)
+     - 2.75 % (11.10 %)
+     - 2.75 % (11.10 %), with 265 of the 1,279 sample periods of the window corrected by a cycle
+     - ``test-bil-activity``
+
+The activity check counts the flops of wci_bil at the ungated clock in both tests, because it takes unit
+clock edges only for wci_pdm to wci_link. The follower prints the rate of the wci_bil clock, which was 17.6
+edges per 1,000 cycles in the window.
 
 Limits
 ------
@@ -1166,16 +1237,18 @@ messages stop. The unit scenarios commit shifts of 8 and 13 unless they set thei
 The simulation of ``test-bil-model`` is independent of the model in its code but not in its reading of the
 specification, because the two were written together. A misreading that both share would not show.
 
-The bench runs no top-level reference model on either side. The forward link and the stimulation under
-corrections are checked in the two-processor tests only by the implant rules and the pin phases, and the
-coarse step of the top-level model is used by no test (see Unit tests).
+The bench runs the top-level reference model only on the follower of bil-latency and bil-activity, and
+there without the scheduler and link models. The forward link and the stimulation under corrections are
+checked in the two-processor tests only by the implant rules and the pin phases, and the coarse step of the
+top-level model is used by no test (see Unit tests).
 
 ``check_bench.py`` accepts a coarse request logged in the boundary cycle itself at either of the two slots
 that follow it.
 
-``wci_tb_bil_implant.sv`` is a copy of the implant model of the top-level testbench
-(``dv/tb/wci_tb_implant.sv``) with the changes described under Testbench, so a change of the implant rules
-must be made in both. The two are being merged into one model.
+The two-processor bench simulates at about a fifth of the speed of the top-level testbench, because Verilator
+evaluates the combinational logic of both processors at every edge of either clock. bil-latency and
+bil-activity therefore take several times the CPU time of test-top-latency and test-top-activity (see Suite
+schedule).
 
 Unit tests
 ==========
@@ -1374,8 +1447,9 @@ runs. Their binaries (``bil-top-large`` and ``bil-top-small`` in the build folde
 make itself, not with the top-level binaries, so a failed build fails only the tests of the two-processor
 bench. The times below are user and system time from ``/usr/bin/time`` on the 8-core machine, shared with
 other work at a load average of 9 to 12. ``test-bil-model`` and ``test-bil`` ran at the same time, then the
-large binary was built alone, and then the two simulations ran side by side. The small binary, the other
-eleven bilateral runs and ``make bil-full`` were not measured.
+large binary was built alone, and then the two simulations ran side by side. bil-latency and bil-activity
+were measured later, side by side at a similar load, each with its generator, simulation and checks. The
+small binary, the other eleven bilateral runs and ``make bil-full`` were not measured.
 
 .. list-table::
    :header-rows: 1
@@ -1408,6 +1482,14 @@ eleven bilateral runs and ``make bil-full`` were not measured.
      - ``make test-bil-lock-hop4 test-bil-hop-one-side JOBS=2``
      - 0.7
      - 1.0
+   * - bil-latency, 73 ms simulated
+     - ``make JOBS=2 test-bil-latency``
+     - 458
+     - 461
+   * - bil-activity, 94 ms simulated
+     - ``make JOBS=2 test-bil-activity``
+     - 595
+     - 597
 
 Run lengths
 -----------
