@@ -3,6 +3,7 @@
 rtl/pkg/wci_pkg.sv
 rtl/lib/wci_clock_gate.sv
 rtl/lib/wci_sync.sv
+rtl/lib/wci_strobe_sync.sv
 rtl/lib/wci_reset_sync.sv
 rtl/lib/wci_mul.sv
 rtl/lib/wci_ram_1p.sv

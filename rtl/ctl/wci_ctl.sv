@@ -243,63 +243,22 @@ module wci_ctl
 
   assign clk_enable_o = unit_busy_i | request_valid;
 
-  // back telemetry, strobe synchronizer resets high
-  logic bt_strobe_sync;
-  logic bt_data_sync;
-  logic bt_strobe_q;
-  wci_bt_bit_t bt_bit_q;
-
-  wci_sync #(
-      .WIDTH      (2),
-      .RESET_VALUE(2'b01)
-  ) u_bt_sync (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .async_i({bt_data_i, bt_strobe_i}),
-      .sync_o ({bt_data_sync, bt_strobe_sync})
+  // back telemetry and binaural radio pins
+  wci_strobe_sync u_bt_sync (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .strobe_i(bt_strobe_i),
+      .data_i  (bt_data_i),
+      .bit_o   (bt_bit_o)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bt_strobe_q <= 1'b1;
-      bt_bit_q    <= '0;
-    end else begin
-      bt_strobe_q    <= bt_strobe_sync;
-      bt_bit_q.valid <= bt_strobe_sync && !bt_strobe_q;
-      bt_bit_q.data  <= bt_data_sync;
-    end
-  end
-
-  assign bt_bit_o = bt_bit_q;
-
-  // binaural radio, synchronized like back telemetry
-  logic bin_strobe_sync;
-  logic bin_data_sync;
-  logic bin_strobe_q;
-  wci_bt_bit_t bin_bit_q;
-
-  wci_sync #(
-      .WIDTH      (2),
-      .RESET_VALUE(2'b01)
-  ) u_bin_sync (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .async_i({bin_data_i, bin_strobe_i}),
-      .sync_o ({bin_data_sync, bin_strobe_sync})
+  wci_strobe_sync u_bin_sync (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .strobe_i(bin_strobe_i),
+      .data_i  (bin_data_i),
+      .bit_o   (bin_bit_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bin_strobe_q <= 1'b1;
-      bin_bit_q    <= '0;
-    end else begin
-      bin_strobe_q    <= bin_strobe_sync;
-      bin_bit_q.valid <= bin_strobe_sync && !bin_strobe_q;
-      bin_bit_q.data  <= bin_data_sync;
-    end
-  end
-
-  assign bin_bit_o = bin_bit_q;
 
   // status pins
   always_comb begin
@@ -317,8 +276,6 @@ module wci_ctl
   `WCI_ASSERT(committed_at_commit_a, $stable(committed) || tick_o.commit, clk_i, rst_ni)
   `WCI_ASSERT(one_request_a, $onehot0(request_valid), clk_i, rst_ni)
   `WCI_ASSERT_NEVER(ack_without_request_a, |(response_ack & ~request_valid), clk_i, rst_ni)
-  `WCI_ASSERT(bt_bit_single_a, bt_bit_q.valid |=> !bt_bit_q.valid, clk_i, rst_ni)
-  `WCI_ASSERT(bin_bit_single_a, bin_bit_q.valid |=> !bin_bit_q.valid, clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(enable_known_a, clk_enable_o, clk_i, rst_ni)
 
 endmodule

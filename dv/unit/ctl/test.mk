@@ -1,6 +1,6 @@
 TESTS += test-ctl
 
-CTL_TB_FILES := rtl/lib/wci_clock_gate.sv rtl/lib/wci_sync.sv \
+CTL_TB_FILES := rtl/lib/wci_clock_gate.sv rtl/lib/wci_sync.sv rtl/lib/wci_strobe_sync.sv \
 	rtl/ctl/wci_ctl_timebase.sv rtl/ctl/wci_ctl_config.sv rtl/ctl/wci_ctl_regs.sv rtl/ctl/wci_ctl.sv \
 	dv/unit/ctl/tb_wci_ctl.sv
 
