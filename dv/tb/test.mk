@@ -1,7 +1,7 @@
 # the port assertions of wci_link and wci_arb are bound to the unit instances by their own files
 TOP_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv/tb/wci_tb_apb.sv \
-	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb_trace.sv dv/tb/wci_tb.sv \
-	dv/formal/wci_link_sva.sv dv/formal/wci_arb_sva.sv
+	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb_trace.sv \
+	dv/unit/bil/wci_bil_logger.sv dv/tb/wci_tb.sv dv/formal/wci_link_sva.sv dv/formal/wci_arb_sva.sv
 TOP_RTL_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 TOP_MODEL_SOURCES := dv/model/wci_model.py dv/model/wci_regs.py $(wildcard dv/tests/cases/*.py)
 TOP_GEN := python3 dv/tests/cases/gen_top.py

@@ -1,13 +1,28 @@
-module wci_tb;
+module wci_tb #(
+    parameter string SIDE = ""
+) (
+    output logic clk_o,
+    output logic link_bit_o,
+    output logic bin_tx_o,
+    output logic bin_active_o,
+    input  logic bin_strobe_i,
+    input  logic bin_data_i
+);
 
   import wci_cfg_pkg::*;
   import wci_pkg::*;
   import wci_tb_pkg::*;
 
+  // This module is the single-processor testbench at the top, with the radio inputs held low. The
+  // two-processor testbench places it once for each side, named by SIDE, and ends the simulation itself.
+  localparam bit Bilateral = SIDE != "";
   localparam real HalfPeriodNs = 7.8125;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  real half_period_ns = Bilateral ? 0.0 : HalfPeriodNs;
+  bit done = 1'b0;
+  longint unsigned own_cycle = 0;
 
   logic pdm_clk;
   logic [MIC_COUNT-1:0] pdm_data;
@@ -33,10 +48,23 @@ module wci_tb;
   logic status_stimulating;
   logic status_lockout;
   logic [STRATEGY_W-1:0] status_strategy;
+  logic sync_rst_n;
+  logic link_bit;
+  logic [31:0] fault;
 
-  always #(HalfPeriodNs) clk = ~clk;
+  // a side's clock starts once its program has given the period
+  initial begin
+    wait (half_period_ns > 0.0);
+    forever #(half_period_ns) clk = ~clk;
+  end
 
-  always @(posedge clk) cycle++;
+  always @(posedge clk) begin
+    own_cycle++;
+    if (!Bilateral) cycle++;
+  end
+
+  assign clk_o = clk;
+  assign link_bit_o = link_bit;
 
   wci_top u_dut (
       .clk_i               (clk),
@@ -60,10 +88,10 @@ module wci_tb;
       .link_active_o       (link_active),
       .bt_strobe_i         (bt_strobe),
       .bt_data_i           (bt_data),
-      .bin_tx_o            (),
-      .bin_active_o        (),
-      .bin_strobe_i        (1'b0),
-      .bin_data_i          (1'b0),
+      .bin_tx_o            (bin_tx_o),
+      .bin_active_o        (bin_active_o),
+      .bin_strobe_i        (Bilateral && bin_strobe_i),
+      .bin_data_i          (Bilateral && bin_data_i),
       .irq_o               (irq),
       .status_asleep_o     (status_asleep),
       .status_stimulating_o(status_stimulating),
@@ -142,27 +170,34 @@ module wci_tb;
       end
     end
   end
+
+  assign sync_rst_n = reset_stage_q[2];
+  assign link_bit = 1'b0;
+  assign fault = fault_replay;
+`else
+  assign sync_rst_n = u_dut.rst_n;
+  assign link_bit = u_dut.tick.link_bit;
+  assign fault = 32'(u_dut.electrode_fault);
 `endif
 
   wci_tb_implant #(
+      .SIDE       (SIDE),
       .ELECTRODES (ELECTRODE_COUNT),
-      .SPACING_MIN(SPACING_MIN_TICKS)
+      .SPACING_MIN(SPACING_MIN_TICKS),
+      .TICK_GRID  (Bilateral)
   ) u_implant (
       .clk_i        (clk),
       .rst_ni       (rst_n),
-      .sync_rst_ni  (1'b1),
-      .link_bit_i   (1'b0),
+      .sync_rst_ni  (sync_rst_n),
+      .link_bit_i   (link_bit),
       .link_data_i  (link_data),
       .link_active_i(link_active),
-`ifdef WCI_GATE_LEVEL
-      .fault_i      (fault_replay),
-`else
-      .fault_i      (32'(u_dut.electrode_fault)),
-`endif
+      .fault_i      (fault),
       .bt_strobe_o  (bt_strobe),
       .bt_data_o    (bt_data)
   );
 
+  // a side logs its monitor records only when its program asks for them
   wci_tb_monitor u_monitor (.clk_i(clk));
 
   wci_tb_trace #(
@@ -188,26 +223,144 @@ module wci_tb;
       .status_strategy_i   (status_strategy)
   );
 
-  // every unit clock runs in every cycle, for comparison with the gated run
 `ifndef WCI_GATE_LEVEL
+  // the bil event log of a side, from the ports of its wci_bil on the ungated clock
+  wci_bil_logger #(
+      .LogArg({"bil_log_", SIDE})
+  ) u_log (
+      .clk_i        (clk),
+      .rst_ni       (u_dut.u_bil.rst_ni),
+      .tick_i       (u_dut.u_bil.tick_i),
+      .timebase_i   (u_dut.u_bil.timebase_i),
+      .cfg_i        (u_dut.u_bil.cfg_i),
+      .stim_status_i(u_dut.u_bil.stim_status_i),
+      .bin_bit_i    (u_dut.u_bil.bin_bit_i),
+      .bin_tx_i     (u_dut.u_bil.bin_tx_o),
+      .bin_active_i (u_dut.u_bil.bin_active_o),
+      .steer_i      (u_dut.u_bil.steer_o),
+      .status_i     (u_dut.u_bil.status_o)
+  );
+
+  // every unit clock runs in every cycle, for comparison with the gated run
   initial if ($test$plusargs("gates_open")) force u_dut.clk_enable = '1;
 `endif
 
-  // watchdog
+  // messages of a side carry its name and its own cycle
+  function automatic void side_fail(string message);
+    if (Bilateral) fail($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
+    else fail(message);
+  endfunction
+
+  function automatic void side_note(string message);
+    if (Bilateral) note($sformatf("side %s cycle %0d: %s", SIDE, own_cycle, message));
+    else note(message);
+  endfunction
+
+  // Interface clock phases. A fine correction holds or skips cycle 2001, which lies in the high phase
+  // of pdm_clk_o and tdm_bclk_o and in the low phase of tdm_fsync_o, so only those can be a cycle
+  // longer or shorter.
+  typedef struct {
+    string name;
+    int unsigned high;
+    int unsigned low;
+    bit high_corrected;
+    logic level;
+    int unsigned run;
+    bit known;
+    int unsigned corrected;
+  } pin_phase_t;
+
+  pin_phase_t pins[3] = '{
+      '{"pdm_clk_o", 25, 25, 1'b1, 1'b0, 0, 1'b0, 0},
+      '{"tdm_bclk_o", 63, 62, 1'b1, 1'b0, 0, 1'b0, 0},
+      '{"tdm_fsync_o", 125, 3875, 1'b0, 1'b0, 0, 1'b0, 0}
+  };
+
+  function automatic void check_phase(int index, logic level);
+    int unsigned expected;
+    bit correctable;
+    if (level === pins[index].level) begin
+      pins[index].run++;
+      return;
+    end
+    expected = pins[index].level ? pins[index].high : pins[index].low;
+    correctable = pins[index].level == pins[index].high_corrected;
+    if (pins[index].known) begin
+      if (pins[index].run != expected && !(correctable && (pins[index].run + 1 == expected ||
+                                                            pins[index].run == expected + 1)))
+        side_fail($sformatf("%s %s for %0d cycles", pins[index].name, pins[index].level ? "high" : "low",
+                            pins[index].run));
+      else if (pins[index].run != expected) pins[index].corrected++;
+    end
+    pins[index].known = 1'b1;
+    pins[index].level = level;
+    pins[index].run = 1;
+  endfunction
+
+  if (Bilateral) begin : g_pin_check
+    always @(negedge clk) begin
+      if (sync_rst_n !== 1'b1) begin
+        foreach (pins[i]) pins[i].known = 1'b0;
+      end else begin
+        check_phase(0, pdm_clk);
+        check_phase(1, tdm_bclk);
+        check_phase(2, tdm_fsync);
+      end
+    end
+  end
+
+  // watchdog of the single-processor bench
   longint unsigned max_cycles = 64'd20_000_000;
   always @(posedge clk) begin
-    if (cycle > max_cycles) begin
+    if (!Bilateral && cycle > max_cycles) begin
       fail($sformatf("watchdog: no finish after %0d cycles", max_cycles));
       finish_test();
     end
   end
 
-  function automatic void finish_test();
+  function automatic void open_logs(string log_dir);
+    u_implant.log_fd = $fopen({log_dir, "/", Bilateral ? {SIDE, ".link.log"} : "link.log"}, "w");
+    if (u_implant.log_fd == 0) side_fail("cannot open the link log");
+    if (!Bilateral) open_monitor(log_dir);
+  endfunction
+
+  // the monitor and APB logs of a side are in a folder of their own, in its own cycles
+  function automatic void open_monitor(string log_dir);
+    u_monitor.open(log_dir);
+    u_apb.log_fd = $fopen({log_dir, "/apb.log"}, "w");
+    if (u_apb.log_fd == 0) side_fail("cannot open the APB log");
+  endfunction
+
+  // The single-processor bench leaves the implant and APB logs open until the simulation ends, so that
+  // a line written after the finish call in the same time step still reaches them.
+  function automatic void close_logs();
     u_monitor.close();
     u_trace.close();
-    $display("implant: %0d frames (%0d keepalive), %0d records, %0d bad", u_implant.frames,
-             u_implant.keepalives, u_implant.records, u_implant.bad_frames);
-    $display("apb: %0d transfers, at most %0d wait states", u_apb.transfers, u_apb.wait_states_max);
+    if (Bilateral) begin
+      if (u_implant.log_fd != 0) $fclose(u_implant.log_fd);
+      u_implant.log_fd = 0;
+      if (u_apb.log_fd != 0) $fclose(u_apb.log_fd);
+      u_apb.log_fd = 0;
+    end
+  endfunction
+
+  function automatic void summary();
+    string prefix = Bilateral ? {"side ", SIDE, " "} : "";
+    string ticks = Bilateral ? $sformatf(", ticks of 31 and 33 cycles %0d %0d", u_implant.tick_short,
+                                         u_implant.tick_long) : "";
+    if (Bilateral) $display("side %s: %0d cycles", SIDE, own_cycle);
+    $display("%simplant: %0d frames (%0d keepalive), %0d records, %0d bad%s", prefix, u_implant.frames,
+             u_implant.keepalives, u_implant.records, u_implant.bad_frames, ticks);
+    $display("%sapb: %0d transfers, at most %0d wait states", prefix, u_apb.transfers,
+             u_apb.wait_states_max);
+    if (Bilateral)
+      $display("side %s pins: %0d pdm_clk_o, %0d tdm_bclk_o and %0d tdm_fsync_o phases corrected", SIDE,
+               pins[0].corrected, pins[1].corrected, pins[2].corrected);
+  endfunction
+
+  function automatic void finish_test();
+    close_logs();
+    summary();
 `ifdef WCI_GATE_LEVEL
     $display("fault replay: %0d changes, %0d with a fault set", fault_changes, fault_changes_set);
 `endif
@@ -218,6 +371,21 @@ module wci_tb;
     else $fatal(1, "simulation failed");
   endfunction
 
+  // Random initial state can leave the synchronized reset low with no edge, so the flops would not be
+  // reset before the first clock edge. It is held high until the pin reset falls.
+  task automatic pin_reset_fall();
+    #1 rst_n = 1'b0;
+`ifndef WCI_GATE_LEVEL
+    release u_dut.rst_n;
+`endif
+  endtask
+
+  task automatic wait_until(real at_ps);
+    real now_ps = $realtime * 1000.0;
+    if (at_ps > now_ps) #((at_ps - now_ps) / 1000.0);
+    @(negedge clk);
+  endtask
+
   // reset with an optional write in the first cycle after it ends
   task automatic apply_reset(int unsigned low_cycles, int unsigned mode, logic [15:0] addr,
                              logic [31:0] data);
@@ -225,17 +393,14 @@ module wci_tb;
     #3;
     rst_n = 1'b0;
     u_implant.expect_restart = 1'b1;
-    u_monitor.mark("reset");
+    if (Bilateral) side_note("reset");
+    else u_monitor.mark("reset");
     repeat (low_cycles) @(negedge clk);
     rst_n = 1'b1;
     if (mode == 1) begin
       u_apb.write(addr, data, 4'hF, 1'b0);
     end else if (mode == 2) begin
-`ifdef WCI_GATE_LEVEL
-      do @(negedge clk); while (!reset_stage_q[2]);
-`else
-      do @(negedge clk); while (!u_dut.rst_n);
-`endif
+      do @(negedge clk); while (!sync_rst_n);
       u_apb.write(addr, data, 4'hF, 1'b0);
     end
   endtask
@@ -277,7 +442,7 @@ module wci_tb;
   endtask
 
   // test program interpreter
-  task automatic run_script(string file_name);
+  task automatic run_program(string file_name);
     int fd;
     string line;
     string command;
@@ -291,24 +456,40 @@ module wci_tb;
     int unsigned line_number = 0;
     fd = $fopen(file_name, "r");
     if (fd == 0) begin
-      fail($sformatf("cannot open test program %s", file_name));
+      side_fail($sformatf("cannot open test program %s", file_name));
       return;
     end
-    while ($fgets(
-        line, fd
-    ) > 0) begin
+    while ($fgets(line, fd) > 0) begin
       line_number++;
       command = "";
       count   = $sscanf(line, "%s", command);
       if (count < 1 || command.len() == 0 || command.substr(0, 0) == "#") continue;
       case (command)
+        "clock": begin
+          count = $sscanf(line, "%s %f", command, value);
+          if (count != 2 || value <= 0.0) side_fail($sformatf("%s:%0d: bad clock", file_name, line_number));
+          else half_period_ns = value / 2000.0;
+        end
+        "release": begin
+          // the pin reset falls at 1 ns and rises at the given time
+          count = $sscanf(line, "%s %f", command, value);
+          if (half_period_ns == 0.0) side_fail("release before clock");
+          pin_reset_fall();
+          wait_until(value);
+          #2 rst_n = 1'b1;
+          side_note("reset released");
+        end
+        "monitor": begin
+          count = $sscanf(line, "%s %s", command, text);
+          open_monitor(text);
+        end
         "write": begin
           a = 0;
           b = 0;
           c = 32'hF;
           d = 0;
           count = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
-          if (count < 3) fail($sformatf("%s:%0d: bad write", file_name, line_number));
+          if (count < 3) side_fail($sformatf("%s:%0d: bad write", file_name, line_number));
           else u_apb.write(a[15:0], b, c[3:0], d[0]);
         end
         "read": begin
@@ -318,12 +499,12 @@ module wci_tb;
           c = 0;
           d = 0;
           count = $sscanf(line, "%s %h %h %h %h", command, a, b, c, d);
-          if (count < 4) fail($sformatf("%s:%0d: bad read", file_name, line_number));
+          if (count < 4) side_fail($sformatf("%s:%0d: bad read", file_name, line_number));
           else begin
             u_apb.read(a[15:0], data, d[0]);
             if ((data & c) !== (b & c)) begin
-              fail($sformatf(
-                   "read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h", a[15:0], data, b, c));
+              side_fail($sformatf(
+                        "read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h", a[15:0], data, b, c));
             end
           end
         end
@@ -336,6 +517,10 @@ module wci_tb;
         "wait": begin
           count = $sscanf(line, "%s %d", command, a);
           repeat (a) @(negedge clk);
+        end
+        "wait_until": begin
+          count = $sscanf(line, "%s %f", command, value);
+          wait_until(value);
         end
         "wait_tick": begin
           count = $sscanf(line, "%s %s %d", command, text, a);
@@ -350,10 +535,11 @@ module wci_tb;
           repeat (a) @(posedge link_active);
         end
         "audio": begin
+          // a side marks no audio, which keeps the accessory check off its monitor log
           count = $sscanf(line, "%s %s", command, text);
           u_pdm.load(text, 4);
           u_tdm.load(text);
-          u_monitor.mark("audio");
+          if (!Bilateral) u_monitor.mark("audio");
         end
         "reset": begin
           a = 0;
@@ -384,32 +570,17 @@ module wci_tb;
         end
         "mark": begin
           count = $sscanf(line, "%s %s", command, text);
+          if (Bilateral) side_note({"mark ", text});
           u_monitor.mark(text);
         end
         "trees_from_features": begin
           int unsigned list[$];
           int unsigned f[10];
-          count = $sscanf(
-              line,
-              "%s %d %d %d %d %d %d %d %d %d %d %d %d %d",
-              command,
-              a,
-              b,
-              c,
-              f[0],
-              f[1],
-              f[2],
-              f[3],
-              f[4],
-              f[5],
-              f[6],
-              f[7],
-              f[8],
-              f[9]
-          );
+          count = $sscanf(line, "%s %d %d %d %d %d %d %d %d %d %d %d %d %d", command, a, b, c, f[0], f[1],
+                          f[2], f[3], f[4], f[5], f[6], f[7], f[8], f[9]);
           for (int i = 0; i < count - 4; i++) list.push_back(f[i]);
           if (count < 5 || !u_monitor.features_seen)
-            fail("trees_from_features: no feature vector yet");
+            side_fail("trees_from_features: no feature vector yet");
           else trees_from_features(a, b, c, list);
         end
         "impedance": begin
@@ -450,41 +621,42 @@ module wci_tb;
         "finish": begin
           break;
         end
-        default: fail($sformatf("%s:%0d: unknown command %s", file_name, line_number, command));
+        default: side_fail($sformatf("%s:%0d: unknown command %s", file_name, line_number, command));
       endcase
     end
     $fclose(fd);
   endtask
 
+  // A side's program gives its clock and releases its reset. The single-processor bench releases the
+  // reset after five cycles and finishes after its program.
   initial begin
+    string program_arg = Bilateral ? {"program_", SIDE} : "program";
     string program_file;
     string log_dir;
     longint unsigned limit;
-    if (!$value$plusargs("program=%s", program_file)) begin
-      fail("no +program given");
-      finish_test();
-    end
-    if (!$value$plusargs("logdir=%s", log_dir)) log_dir = ".";
-    if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
-    // Random initial state can leave the synchronized reset low with no edge, so the flops would not
-    // be reset before the first clock edge. Hold it high until the pin reset gives it a falling edge.
-`ifdef WCI_GATE_LEVEL
-    #1 rst_n = 1'b0;
-`else
+`ifndef WCI_GATE_LEVEL
     force u_dut.rst_n = 1'b1;
-    #1 rst_n = 1'b0;
-    release u_dut.rst_n;
 `endif
-    u_monitor.open(log_dir);
-    u_implant.log_fd = $fopen({log_dir, "/link.log"}, "w");
-    u_apb.log_fd = $fopen({log_dir, "/apb.log"}, "w");
-    if (u_implant.log_fd == 0 || u_apb.log_fd == 0) fail("cannot open the logs");
-    note($sformatf("build %s, program %s", BUILD_SMALL ? "small" : "large", program_file));
-    repeat (5) @(negedge clk);
-    #2 rst_n = 1'b1;
-    run_script(program_file);
-    repeat (2) @(negedge clk);
-    finish_test();
+    if (!$value$plusargs({program_arg, "=%s"}, program_file)) begin
+      side_fail($sformatf("no +%s given", program_arg));
+      if (!Bilateral) finish_test();
+    end else begin
+      if (!$value$plusargs("logdir=%s", log_dir)) log_dir = ".";
+      if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
+      if (!Bilateral) pin_reset_fall();
+      open_logs(log_dir);
+      side_note($sformatf("build %s, program %s", BUILD_SMALL ? "small" : "large", program_file));
+      if (!Bilateral) begin
+        repeat (5) @(negedge clk);
+        #2 rst_n = 1'b1;
+      end
+      run_program(program_file);
+      if (!Bilateral) begin
+        repeat (2) @(negedge clk);
+        finish_test();
+      end
+    end
+    done = 1'b1;
   end
 
 endmodule

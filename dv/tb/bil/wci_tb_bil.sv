@@ -18,7 +18,7 @@ module wci_tb_bil;
   // the shared cycle count of the testbench package follows side a
   always @(posedge clk_a) cycle++;
 
-  wci_tb_bil_side #(
+  wci_tb #(
       .SIDE("a")
   ) u_side_a (
       .clk_o       (clk_a),
@@ -29,7 +29,7 @@ module wci_tb_bil;
       .bin_data_i  (data_a)
   );
 
-  wci_tb_bil_side #(
+  wci_tb #(
       .SIDE("b")
   ) u_side_b (
       .clk_o       (clk_b),
