@@ -48,6 +48,69 @@ module wci_bil
     return word_t'(value);
   endfunction
 
+  // state of each block, with its value after reset and after a role change
+  typedef struct packed {
+    logic [PositionW-1:0] base;
+    logic valid;
+  } grid_t;
+
+  typedef struct packed {
+    logic open;
+    logic [1:0] gap;
+    logic [CountW-1:0] count;
+  } burst_t;
+
+  typedef struct packed {
+    wci_bil_step_e step;
+    logic [2:0] shift;
+    logic locked;
+    logic [7:0] run;
+    word_t phase;
+    word_t freq;
+    word_t integral;
+    logic [7:0] since;
+    logic pending;
+    logic lock_event;
+    logic unlock_event;
+    logic coarse;
+    logic [HOP_W-1:0] samples;
+  } loop_t;
+
+  typedef struct packed {
+    word_t accumulator;
+    logic  request;
+    logic  lengthen;
+  } fine_t;
+
+  typedef struct packed {
+    wci_bil_peer_t record;
+    logic conflict_event;
+    logic mismatch_event;
+    logic discard_event;
+  } peer_state_t;
+
+  typedef struct packed {
+    logic [7:0] countdown;
+    logic [7:0] slot_count;
+    logic sent_last;
+  } schedule_t;
+
+  typedef struct packed {
+    logic waiting;
+    logic [WaitW-1:0] wait_count;
+    logic active;
+    logic [CountW-1:0] index;
+    logic data;
+  } tx_t;
+
+  localparam grid_t GridReset = '{base: SlotBase, valid: 1'b0};
+  localparam burst_t BurstReset = '0;
+  localparam loop_t LoopReset = '{step: BIL_STEP_IDLE, default: '0};
+  localparam fine_t FineReset = '0;
+  localparam peer_state_t PeerReset = '0;
+  localparam schedule_t ScheduleReset = '0;
+  localparam tx_t TxReset = '0;
+
   // role
   wci_bil_role_e role_q;
   wci_bil_role_e role_next;
@@ -95,39 +158,44 @@ module wci_bil
   assign half_ticks = period_ticks[12:1];
 
   // position in the slot interval
-  logic [PositionW-1:0] base_q;
-  logic position_valid_q;
+  grid_t grid_q;
+  grid_t grid_d;
   logic [PositionW-1:0] position;
 
-  assign position = (tick_i.slot ? SlotBase : base_q)
+  assign position = (tick_i.slot ? SlotBase : grid_q.base)
                   + (tick_i.sample ? PositionW'(CYCLES_PER_SAMPLE) : PositionW'(timebase_i.cycle));
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      base_q           <= SlotBase;
-      position_valid_q <= 1'b0;
-    end else if (restart) begin
-      base_q           <= SlotBase;
-      position_valid_q <= 1'b0;
+  always_comb begin
+    grid_d = grid_q;
+    if (restart) begin
+      grid_d = GridReset;
     end else if (tick_i.slot) begin
-      base_q           <= SlotBase;
-      position_valid_q <= 1'b1;
+      grid_d.base  = SlotBase;
+      grid_d.valid = 1'b1;
     end else if (tick_i.sample) begin
-      base_q <= position;
+      grid_d.base = position;
     end
   end
 
-  // coarse step in flight
-  logic pending_q;
-  logic pending;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grid_q <= GridReset;
+    end else begin
+      grid_q <= grid_d;
+    end
+  end
+
+  // loop state and the coarse step in flight
+  loop_t loop_q;
+  loop_t loop_d;
+  logic  pending;
 
   // the slot that carries the step already starts the new grid
-  assign pending = pending_q && !(tick_i.slot && timebase_i.coarse != '0);
+  assign pending = loop_q.pending && !(tick_i.slot && timebase_i.coarse != '0);
 
   // receiver
-  logic rx_open_q;
-  logic [1:0] rx_gap_q;
-  logic [CountW-1:0] rx_count_q;
+  burst_t burst_q;
+  burst_t burst_d;
   logic rx_sync_q;
   logic [15:0] rx_crc_q;
   logic [BIL_PAYLOAD_BITS-1:0] rx_payload_q;
@@ -139,29 +207,33 @@ module wci_bil
   logic judge;
 
   assign rx_bit = role_on && bin_bit_i.valid;
-  assign rx_index = rx_open_q ? rx_count_q : '0;
+  assign rx_index = burst_q.open ? burst_q.count : '0;
   assign timestamp = rx_bit && rx_index == CountW'(BIL_SYNC_BITS - 1);
 
   // a bit in the third tick still belongs to the open burst
-  assign judge = rx_open_q && tick_i.link_bit && !bin_bit_i.valid && rx_gap_q == 2'(BIL_GAP_TICKS - 1);
+  assign judge = burst_q.open && tick_i.link_bit && !bin_bit_i.valid
+              && burst_q.gap == 2'(BIL_GAP_TICKS - 1);
+
+  always_comb begin
+    burst_d = burst_q;
+    if (restart) begin
+      burst_d = BurstReset;
+    end else if (rx_bit) begin
+      burst_d.open  = 1'b1;
+      burst_d.gap   = '0;
+      burst_d.count = rx_index == '1 ? rx_index : rx_index + 1'b1;
+    end else if (judge) begin
+      burst_d.open = 1'b0;
+    end else if (burst_q.open && tick_i.link_bit) begin
+      burst_d.gap = burst_q.gap + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rx_open_q  <= 1'b0;
-      rx_gap_q   <= '0;
-      rx_count_q <= '0;
-    end else if (restart) begin
-      rx_open_q  <= 1'b0;
-      rx_gap_q   <= '0;
-      rx_count_q <= '0;
-    end else if (rx_bit) begin
-      rx_open_q  <= 1'b1;
-      rx_gap_q   <= '0;
-      rx_count_q <= rx_index == '1 ? rx_index : rx_index + 1'b1;
-    end else if (judge) begin
-      rx_open_q <= 1'b0;
-    end else if (rx_open_q && tick_i.link_bit) begin
-      rx_gap_q <= rx_gap_q + 1'b1;
+      burst_q <= BurstReset;
+    end else begin
+      burst_q <= burst_d;
     end
   end
 
@@ -183,7 +255,7 @@ module wci_bil
     end
     if (timestamp) begin
       rx_stale_q <= pending;
-      rx_timed_q <= position_valid_q || tick_i.slot;
+      rx_timed_q <= grid_q.valid || tick_i.slot;
     end
   end
 
@@ -197,15 +269,13 @@ module wci_bil
   logic steering;
 
   // running the crc over the received crc leaves zero
-  assign message_valid = rx_count_q == CountW'(BIL_MESSAGE_BITS) && rx_sync_q && rx_crc_q == '0;
+  assign message_valid = burst_q.count == CountW'(BIL_MESSAGE_BITS) && rx_sync_q && rx_crc_q == '0;
   assign {message_role, message_hop, message_slot, message_status} = rx_payload_q;
   assign hop_match = {1'b0, message_hop} + 1'b1 == hop;
   assign steering = judge && message_valid && follower && !message_role && hop_match
                  && !rx_stale_q && rx_timed_q;
 
   // decision datapath
-  wci_bil_step_e step_q;
-  logic [2:0] shift_q;
   acc_t acc_q;
   acc_t divisor;
   acc_t error;
@@ -213,20 +283,14 @@ module wci_bil
   logic coarse_due;
   logic quotient_bit;
 
-  logic locked_q;
-  logic [7:0] run_q;
   logic saturated_q;
-  word_t phase_q;
-  word_t freq_q;
-  word_t integral_q;
-  word_t sum_q;
 
-  assign divisor = step_q == BIL_STEP_DIVIDE ? acc_t'(CYCLES_PER_SAMPLE) <<< shift_q
-                 : period <<< shift_q;
+  assign divisor = loop_q.step == BIL_STEP_DIVIDE ? acc_t'(CYCLES_PER_SAMPLE) <<< loop_q.shift
+                 : period <<< loop_q.shift;
   assign above = acc_q >= divisor;
   assign error = acc_q >= (period >>> 1) ? acc_q - period : acc_q;
-  assign coarse_due = !locked_q && (error > CoarseLimit || error < -CoarseLimit);
-  assign quotient_bit = step_q == BIL_STEP_DIVIDE && above;
+  assign coarse_due = !loop_q.locked && (error > CoarseLimit || error < -CoarseLimit);
+  assign quotient_bit = loop_q.step == BIL_STEP_DIVIDE && above;
 
   // loop gain, one shifter for both gains
   logic [4:0] gain_shift;
@@ -235,8 +299,8 @@ module wci_bil
   sum_t sum;
   logic sum_over;
 
-  assign gain_shift  = step_q == BIL_STEP_PROPORTIONAL ? cfg_i.kp_shift : cfg_i.ki_shift;
-  assign scaled_wide = $signed({phase_q, BIL_FREQ_FRAC'(0)}) >>> gain_shift;
+  assign gain_shift  = loop_q.step == BIL_STEP_PROPORTIONAL ? cfg_i.kp_shift : cfg_i.ki_shift;
+  assign scaled_wide = $signed({loop_q.phase, BIL_FREQ_FRAC'(0)}) >>> gain_shift;
 
   // Values past the scaled range are saturated to its ends. Their sum with the integral is still
   // beyond one cycle per sample, so the saturation flag and the clamp are unchanged.
@@ -251,7 +315,7 @@ module wci_bil
     end
   end
 
-  assign sum = sum_t'(integral_q) + sum_t'(scaled);
+  assign sum = sum_t'(loop_q.integral) + sum_t'(scaled);
   assign sum_over = sum > WordLimit || sum < -WordLimit;
 
   // lock decision
@@ -259,133 +323,110 @@ module wci_bil
   logic in_window;
   logic [7:0] run_next;
 
-  assign magnitude = phase_q < 0 ? -phase_q : phase_q;
+  assign magnitude = loop_q.phase < 0 ? -loop_q.phase : loop_q.phase;
   assign in_window = magnitude <= word_t'(cfg_i.lock_window);
-  assign run_next  = !in_window ? '0 : run_q == '1 ? run_q : run_q + 1'b1;
+  assign run_next  = !in_window ? '0 : loop_q.run == '1 ? loop_q.run : loop_q.run + 1'b1;
 
   // slots without a steering message
-  logic [7:0] since_q;
   logic [7:0] since_next;
   logic slot_check;
   logic holdover;
   logic loss;
   logic decide_lock;
 
-  assign since_next = since_q == '1 ? since_q : since_q + 1'b1;
+  assign since_next = loop_q.since == '1 ? loop_q.since : loop_q.since + 1'b1;
   assign slot_check = tick_i.slot && role_on && !steering;
   assign holdover = slot_check && follower && {1'b0, since_next} >= holdover_count;
-  assign loss = slot_check && locked_q && since_next >= loss_count;
-  assign decide_lock = step_q == BIL_STEP_INTEGRAL;
+  assign loss = slot_check && loop_q.locked && since_next >= loss_count;
+  assign decide_lock = loop_q.step == BIL_STEP_INTEGRAL;
 
-  logic lock_event_q;
-  logic unlock_event_q;
-  logic coarse_q;
-  logic [HOP_W-1:0] samples_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      step_q         <= BIL_STEP_IDLE;
-      shift_q        <= '0;
-      locked_q       <= 1'b0;
-      run_q          <= '0;
-      phase_q        <= '0;
-      freq_q         <= '0;
-      integral_q     <= '0;
-      since_q        <= '0;
-      pending_q      <= 1'b0;
-      lock_event_q   <= 1'b0;
-      unlock_event_q <= 1'b0;
-      coarse_q       <= 1'b0;
-      samples_q      <= '0;
-    end else if (restart) begin
-      step_q         <= BIL_STEP_IDLE;
-      shift_q        <= '0;
-      locked_q       <= 1'b0;
-      run_q          <= '0;
-      phase_q        <= '0;
-      freq_q         <= '0;
-      integral_q     <= '0;
-      since_q        <= '0;
-      pending_q      <= 1'b0;
-      lock_event_q   <= 1'b0;
-      unlock_event_q <= 1'b0;
-      coarse_q       <= 1'b0;
-      samples_q      <= '0;
+  always_comb begin
+    loop_d = loop_q;
+    if (restart) begin
+      loop_d = LoopReset;
     end else begin
-      lock_event_q   <= 1'b0;
-      unlock_event_q <= 1'b0;
-      coarse_q       <= 1'b0;
+      loop_d.lock_event   = 1'b0;
+      loop_d.unlock_event = 1'b0;
+      loop_d.coarse       = 1'b0;
 
-      if (tick_i.slot && timebase_i.coarse != '0) pending_q <= 1'b0;
+      if (tick_i.slot && timebase_i.coarse != '0) loop_d.pending = 1'b0;
 
       // holdover and loss of lock
       if (steering) begin
-        since_q <= '0;
+        loop_d.since = '0;
       end else if (tick_i.slot) begin
-        since_q <= since_next;
+        loop_d.since = since_next;
       end
-      if (holdover) freq_q <= integral_q;
+      if (holdover) loop_d.freq = loop_q.integral;
       if (loss) begin
-        locked_q       <= 1'b0;
-        run_q          <= '0;
-        unlock_event_q <= 1'b1;
+        loop_d.locked       = 1'b0;
+        loop_d.run          = '0;
+        loop_d.unlock_event = 1'b1;
       end
 
-      unique case (step_q)
+      unique case (loop_q.step)
         BIL_STEP_IDLE: begin
-          if (steering) step_q <= BIL_STEP_OFFSET;
+          if (steering) loop_d.step = BIL_STEP_OFFSET;
         end
         BIL_STEP_OFFSET: begin
-          shift_q <= 3'(BIL_WRAP_STEPS - 1);
-          step_q  <= BIL_STEP_WRAP;
+          loop_d.shift = 3'(BIL_WRAP_STEPS - 1);
+          loop_d.step  = BIL_STEP_WRAP;
         end
         BIL_STEP_WRAP: begin
-          shift_q <= shift_q - 1'b1;
-          if (shift_q == '0) step_q <= BIL_STEP_FOLD;
+          loop_d.shift = loop_q.shift - 1'b1;
+          if (loop_q.shift == '0) loop_d.step = BIL_STEP_FOLD;
         end
-        BIL_STEP_FOLD: step_q <= BIL_STEP_ERROR;
+        BIL_STEP_FOLD: loop_d.step = BIL_STEP_ERROR;
         BIL_STEP_ERROR: begin
-          phase_q <= word_t'(error);
+          loop_d.phase = word_t'(error);
           if (coarse_due) begin
-            run_q     <= '0;
-            shift_q   <= 3'(BIL_DIVIDE_STEPS - 1);
-            samples_q <= '0;
-            step_q    <= BIL_STEP_DIVIDE;
+            loop_d.run     = '0;
+            loop_d.shift   = 3'(BIL_DIVIDE_STEPS - 1);
+            loop_d.samples = '0;
+            loop_d.step    = BIL_STEP_DIVIDE;
           end else begin
-            step_q <= BIL_STEP_PROPORTIONAL;
+            loop_d.step = BIL_STEP_PROPORTIONAL;
           end
         end
         BIL_STEP_DIVIDE: begin
-          shift_q   <= shift_q - 1'b1;
-          samples_q <= {samples_q[HOP_W-2:0], quotient_bit};
-          if (shift_q == '0) begin
-            coarse_q  <= 1'b1;
-            pending_q <= 1'b1;
-            step_q    <= BIL_STEP_IDLE;
+          loop_d.shift   = loop_q.shift - 1'b1;
+          loop_d.samples = {loop_q.samples[HOP_W-2:0], quotient_bit};
+          if (loop_q.shift == '0) begin
+            loop_d.coarse  = 1'b1;
+            loop_d.pending = 1'b1;
+            loop_d.step    = BIL_STEP_IDLE;
           end
         end
         BIL_STEP_PROPORTIONAL: begin
-          freq_q <= clamp_word(sum);
-          step_q <= BIL_STEP_INTEGRAL;
+          loop_d.freq = clamp_word(sum);
+          loop_d.step = BIL_STEP_INTEGRAL;
         end
         BIL_STEP_INTEGRAL: begin
-          if (!saturated_q) integral_q <= clamp_word(sum);
-          run_q  <= run_next;
-          step_q <= BIL_STEP_IDLE;
+          if (!saturated_q) loop_d.integral = clamp_word(sum);
+          loop_d.run  = run_next;
+          loop_d.step = BIL_STEP_IDLE;
         end
-        default:       step_q <= BIL_STEP_IDLE;
+        default:       loop_d.step = BIL_STEP_IDLE;
       endcase
 
       if (decide_lock) begin
-        if (!locked_q && run_next >= lock_count) begin
-          locked_q     <= 1'b1;
-          lock_event_q <= 1'b1;
-        end else if (locked_q && magnitude > word_t'(cfg_i.unlock_window)) begin
-          locked_q       <= 1'b0;
-          run_q          <= '0;
-          unlock_event_q <= 1'b1;
+        if (!loop_q.locked && run_next >= lock_count) begin
+          loop_d.locked     = 1'b1;
+          loop_d.lock_event = 1'b1;
+        end else if (loop_q.locked && magnitude > word_t'(cfg_i.unlock_window)) begin
+          loop_d.locked       = 1'b0;
+          loop_d.run          = '0;
+          loop_d.unlock_event = 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_q <= LoopReset;
+    end else begin
+      loop_q <= loop_d;
     end
   end
 
@@ -397,7 +438,7 @@ module wci_bil
     end else if (steering) begin
       acc_q <= acc_q - acc_t'(cfg_i.latency) - ArrivalCycles;
     end else begin
-      unique case (step_q)
+      unique case (loop_q.step)
         BIL_STEP_OFFSET: acc_q <= acc_q + (acc_t'(cfg_i.offset) <<< 5);
         BIL_STEP_WRAP: begin
           if (above) begin
@@ -416,68 +457,68 @@ module wci_bil
         default: ;
       endcase
     end
-    if (step_q == BIL_STEP_PROPORTIONAL) saturated_q <= sum_over;
+    if (loop_q.step == BIL_STEP_PROPORTIONAL) saturated_q <= sum_over;
   end
 
   // fine corrections
-  logic fine_q;
-  logic lengthen_q;
+  fine_t fine_q;
+  fine_t fine_d;
   logic signed [WordW:0] sum_phase;
 
-  assign sum_phase = {sum_q[WordW-1], sum_q} + {freq_q[WordW-1], freq_q};
+  assign sum_phase = {fine_q.accumulator[WordW-1], fine_q.accumulator}
+                   + {loop_q.freq[WordW-1], loop_q.freq};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_q      <= '0;
-      fine_q     <= 1'b0;
-      lengthen_q <= 1'b0;
-    end else if (restart) begin
-      sum_q      <= '0;
-      fine_q     <= 1'b0;
-      lengthen_q <= 1'b0;
+  always_comb begin
+    fine_d = fine_q;
+    if (restart) begin
+      fine_d = FineReset;
     end else begin
-      fine_q <= 1'b0;
+      fine_d.request = 1'b0;
       if (tick_i.sample && follower) begin
         if (sum_phase >= (WordW + 1)'(WordLimit)) begin
-          sum_q      <= word_t'(sum_phase - (WordW + 1)'(WordLimit));
-          fine_q     <= 1'b1;
-          lengthen_q <= 1'b1;
+          fine_d.accumulator = word_t'(sum_phase - (WordW + 1)'(WordLimit));
+          fine_d.request     = 1'b1;
+          fine_d.lengthen    = 1'b1;
         end else if (sum_phase <= -(WordW + 1)'(WordLimit)) begin
-          sum_q      <= word_t'(sum_phase + (WordW + 1)'(WordLimit));
-          fine_q     <= 1'b1;
-          lengthen_q <= 1'b0;
+          fine_d.accumulator = word_t'(sum_phase + (WordW + 1)'(WordLimit));
+          fine_d.request     = 1'b1;
+          fine_d.lengthen    = 1'b0;
         end else begin
-          sum_q <= word_t'(sum_phase);
+          fine_d.accumulator = word_t'(sum_phase);
         end
       end
     end
   end
 
-  assign steer_o = '{fine: fine_q, lengthen: lengthen_q, coarse: coarse_q, samples: samples_q};
-
-  // peer record and message events
-  wci_bil_peer_t peer_q;
-  logic conflict_event_q;
-  logic mismatch_event_q;
-  logic discard_event_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      peer_q           <= '0;
-      conflict_event_q <= 1'b0;
-      mismatch_event_q <= 1'b0;
-      discard_event_q  <= 1'b0;
-    end else if (restart) begin
-      peer_q           <= '0;
-      conflict_event_q <= 1'b0;
-      mismatch_event_q <= 1'b0;
-      discard_event_q  <= 1'b0;
+      fine_q <= FineReset;
     end else begin
-      conflict_event_q <= judge && message_valid && message_role == follower;
-      mismatch_event_q <= judge && message_valid && !hop_match;
-      discard_event_q  <= judge && !message_valid;
+      fine_q <= fine_d;
+    end
+  end
+
+  assign steer_o = '{
+          fine: fine_q.request,
+          lengthen: fine_q.lengthen,
+          coarse: loop_q.coarse,
+          samples: loop_q.samples
+      };
+
+  // peer record and message events
+  peer_state_t peer_q;
+  peer_state_t peer_d;
+
+  always_comb begin
+    peer_d = peer_q;
+    if (restart) begin
+      peer_d = PeerReset;
+    end else begin
+      peer_d.conflict_event = judge && message_valid && message_role == follower;
+      peer_d.mismatch_event = judge && message_valid && !hop_match;
+      peer_d.discard_event  = judge && !message_valid;
       if (judge && message_valid) begin
-        peer_q <= '{
+        peer_d.record = '{
             valid: 1'b1,
             role: message_role,
             hop: {1'b0, message_hop} + 1'b1,
@@ -488,32 +529,43 @@ module wci_bil
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peer_q <= PeerReset;
+    end else begin
+      peer_q <= peer_d;
+    end
+  end
+
   // message opportunities
-  logic [7:0] countdown_q;
-  logic [7:0] slot_count_q;
-  logic sent_last_q;
-  logic tx_wait_q;
-  logic tx_active_q;
+  schedule_t schedule_q;
+  schedule_t schedule_d;
+  tx_t tx_q;
+  tx_t tx_d;
   logic opportunity;
   logic send;
 
-  assign opportunity = tick_i.slot && role_on && countdown_q == '0;
-  assign send = opportunity && !tx_wait_q && !tx_active_q
-             && !(follower && !locked_q && sent_last_q);
+  assign opportunity = tick_i.slot && role_on && schedule_q.countdown == '0;
+  assign send = opportunity && !tx_q.waiting && !tx_q.active
+             && !(follower && !loop_q.locked && schedule_q.sent_last);
+
+  always_comb begin
+    schedule_d = schedule_q;
+    if (restart) begin
+      schedule_d = ScheduleReset;
+    end else if (tick_i.slot && role_on) begin
+      schedule_d.countdown  = schedule_q.countdown == '0 ? interval - 1'b1
+                            : schedule_q.countdown - 1'b1;
+      schedule_d.slot_count = schedule_q.slot_count + 1'b1;
+      if (opportunity) schedule_d.sent_last = send;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      countdown_q  <= '0;
-      slot_count_q <= '0;
-      sent_last_q  <= 1'b0;
-    end else if (restart) begin
-      countdown_q  <= '0;
-      slot_count_q <= '0;
-      sent_last_q  <= 1'b0;
-    end else if (tick_i.slot && role_on) begin
-      countdown_q  <= countdown_q == '0 ? interval - 1'b1 : countdown_q - 1'b1;
-      slot_count_q <= slot_count_q + 1'b1;
-      if (opportunity) sent_last_q <= send;
+      schedule_q <= ScheduleReset;
+    end else begin
+      schedule_q <= schedule_d;
     end
   end
 
@@ -542,54 +594,50 @@ module wci_bil
   end
 
   // transmitter
-  logic [WaitW-1:0] tx_wait_count_q;
-  logic [CountW-1:0] tx_index_q;
   logic [CountW-1:0] tx_index_next;
   logic [BIL_PAYLOAD_BITS-1:0] tx_shift_q;
   logic [15:0] tx_crc_q;
-  logic tx_q;
   logic tx_start;
   logic tx_strobe;
 
-  assign tx_start = tick_i.link_bit && tx_wait_q && tx_wait_count_q == '0;
-  assign tx_strobe = tick_i.link_bit && tx_active_q;
-  assign tx_index_next = tx_index_q + 1'b1;
+  assign tx_start = tick_i.link_bit && tx_q.waiting && tx_q.wait_count == '0;
+  assign tx_strobe = tick_i.link_bit && tx_q.active;
+  assign tx_index_next = tx_q.index + 1'b1;
+
+  always_comb begin
+    tx_d = tx_q;
+    if (restart) begin
+      tx_d = TxReset;
+    end else if (send) begin
+      tx_d.waiting    = 1'b1;
+      tx_d.wait_count = start_ticks - 1'b1;
+    end else if (tx_start) begin
+      tx_d.waiting = 1'b0;
+      tx_d.active  = 1'b1;
+      tx_d.index   = '0;
+      tx_d.data    = BIL_SYNC[BIL_SYNC_BITS-1];
+    end else if (tick_i.link_bit && tx_q.waiting) begin
+      tx_d.wait_count = tx_q.wait_count - 1'b1;
+    end else if (tx_strobe) begin
+      tx_d.index = tx_index_next;
+      if (tx_q.index == CountW'(BIL_MESSAGE_BITS - 1)) begin
+        tx_d.active = 1'b0;
+        tx_d.data   = 1'b0;
+      end else if (tx_index_next < CountW'(BIL_SYNC_BITS)) begin
+        tx_d.data = BIL_SYNC[3'(BIL_SYNC_BITS-1)-tx_index_next[2:0]];
+      end else if (tx_index_next < CountW'(BIL_SYNC_BITS + BIL_PAYLOAD_BITS)) begin
+        tx_d.data = tx_shift_q[BIL_PAYLOAD_BITS-1];
+      end else begin
+        tx_d.data = tx_crc_q[15];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tx_wait_q       <= 1'b0;
-      tx_wait_count_q <= '0;
-      tx_active_q     <= 1'b0;
-      tx_index_q      <= '0;
-      tx_q            <= 1'b0;
-    end else if (restart) begin
-      tx_wait_q       <= 1'b0;
-      tx_wait_count_q <= '0;
-      tx_active_q     <= 1'b0;
-      tx_index_q      <= '0;
-      tx_q            <= 1'b0;
-    end else if (send) begin
-      tx_wait_q       <= 1'b1;
-      tx_wait_count_q <= start_ticks - 1'b1;
-    end else if (tx_start) begin
-      tx_wait_q   <= 1'b0;
-      tx_active_q <= 1'b1;
-      tx_index_q  <= '0;
-      tx_q        <= BIL_SYNC[BIL_SYNC_BITS-1];
-    end else if (tick_i.link_bit && tx_wait_q) begin
-      tx_wait_count_q <= tx_wait_count_q - 1'b1;
-    end else if (tx_strobe) begin
-      tx_index_q <= tx_index_next;
-      if (tx_index_q == CountW'(BIL_MESSAGE_BITS - 1)) begin
-        tx_active_q <= 1'b0;
-        tx_q        <= 1'b0;
-      end else if (tx_index_next < CountW'(BIL_SYNC_BITS)) begin
-        tx_q <= BIL_SYNC[3'(BIL_SYNC_BITS-1)-tx_index_next[2:0]];
-      end else if (tx_index_next < CountW'(BIL_SYNC_BITS + BIL_PAYLOAD_BITS)) begin
-        tx_q <= tx_shift_q[BIL_PAYLOAD_BITS-1];
-      end else begin
-        tx_q <= tx_crc_q[15];
-      end
+      tx_q <= TxReset;
+    end else begin
+      tx_q <= tx_d;
     end
   end
 
@@ -598,8 +646,8 @@ module wci_bil
       tx_shift_q <= {
         follower,
         5'(hop - 1'b1),
-        slot_count_q,
-        locked_q,
+        schedule_q.slot_count,
+        loop_q.locked,
         stim_status_i.lockout,
         stim_status_i.stimulating,
         tick_i.asleep
@@ -618,30 +666,30 @@ module wci_bil
     end
   end
 
-  assign bin_tx_o = tx_q;
-  assign bin_active_o = tx_active_q;
+  assign bin_tx_o = tx_q.data;
+  assign bin_active_o = tx_q.active;
 
   assign status_o = '{
-          locked: locked_q,
-          lock_event: lock_event_q,
-          unlock_event: unlock_event_q,
-          conflict_event: conflict_event_q,
-          mismatch_event: mismatch_event_q,
-          discard_event: discard_event_q,
-          phase_error: phase_q,
-          freq: freq_q,
-          peer: peer_q
+          locked: loop_q.locked,
+          lock_event: loop_q.lock_event,
+          unlock_event: loop_q.unlock_event,
+          conflict_event: peer_q.conflict_event,
+          mismatch_event: peer_q.mismatch_event,
+          discard_event: peer_q.discard_event,
+          phase_error: loop_q.phase,
+          freq: loop_q.freq,
+          peer: peer_q.record
       };
 
   // clock enable
   logic pulse_high;
 
-  assign pulse_high = fine_q || coarse_q || lock_event_q || unlock_event_q || conflict_event_q
-                   || mismatch_event_q || discard_event_q;
+  assign pulse_high = fine_q.request || loop_q.coarse || loop_q.lock_event || loop_q.unlock_event
+                   || peer_q.conflict_event || peer_q.mismatch_event || peer_q.discard_event;
   assign busy_o = (tick_i.commit && (role_on || role_next != BIL_ROLE_OFF))
                || (role_on && (tick_i.sample || tick_i.slot || bin_bit_i.valid
-                   || (tick_i.link_bit && (rx_open_q || tx_wait_q || tx_active_q))))
-               || step_q != BIL_STEP_IDLE || pulse_high;
+                   || (tick_i.link_bit && (burst_q.open || tx_q.waiting || tx_q.active))))
+               || loop_q.step != BIL_STEP_IDLE || pulse_high;
 
   logic unused_inputs;
   assign unused_inputs = ^{tick_i.pdm, tick_i.tdm_bit, tick_i.boundary, tick_i.frame_start,
@@ -654,25 +702,30 @@ module wci_bil
   `WCI_ASSERT_NEVER(steer_both_a, steer_o.fine && steer_o.coarse, clk_i, rst_ni)
   `WCI_ASSERT(coarse_range_a, !steer_o.coarse || (steer_o.samples != '0 && steer_o.samples < hop),
               clk_i, rst_ni)
-  `WCI_ASSERT(freq_range_a, freq_q <= word_t'(WordLimit) && freq_q >= -word_t'(WordLimit), clk_i,
-              rst_ni)
+  `WCI_ASSERT(freq_range_a, loop_q.freq <= word_t'(WordLimit) && loop_q.freq >= -word_t'(WordLimit),
+              clk_i, rst_ni)
   `WCI_ASSERT(integral_range_a,
-              integral_q <= word_t'(WordLimit) && integral_q >= -word_t'(WordLimit), clk_i, rst_ni)
-  `WCI_ASSERT(sum_range_a, sum_q < word_t'(WordLimit) && sum_q > -word_t'(WordLimit), clk_i, rst_ni)
+              loop_q.integral <= word_t'(WordLimit) && loop_q.integral >= -word_t'(WordLimit),
+              clk_i, rst_ni)
+  `WCI_ASSERT(sum_range_a,
+              fine_q.accumulator < word_t'(WordLimit) && fine_q.accumulator > -word_t'(WordLimit),
+              clk_i, rst_ni)
   `WCI_ASSERT(hop_range_a, !role_on || (hop >= HOP_W'(HOP_MIN) && hop <= HOP_W'(HOP_MAX)), clk_i,
               rst_ni)
 
   // the decision fits between two link ticks, so no tick, sample, slot or commit meets it
-  `WCI_ASSERT_NEVER(decision_in_tick_a, tick_i.link_bit && step_q != BIL_STEP_IDLE, clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(timestamp_in_decision_a, timestamp && step_q != BIL_STEP_IDLE, clk_i, rst_ni)
-  `WCI_ASSERT(wrap_result_a, step_q != BIL_STEP_ERROR || (acc_q >= 0 && acc_q < period), clk_i,
-              rst_ni)
+  `WCI_ASSERT_NEVER(decision_in_tick_a, tick_i.link_bit && loop_q.step != BIL_STEP_IDLE, clk_i,
+                    rst_ni)
+  `WCI_ASSERT_NEVER(timestamp_in_decision_a, timestamp && loop_q.step != BIL_STEP_IDLE, clk_i,
+                    rst_ni)
+  `WCI_ASSERT(wrap_result_a, loop_q.step != BIL_STEP_ERROR || (acc_q >= 0 && acc_q < period),
+              clk_i, rst_ni)
 
   // messages
   `WCI_ASSERT_NEVER(tx_idle_low_a, bin_tx_o && !bin_active_o, clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(tx_role_off_a, (bin_active_o || tx_wait_q) && !role_on, clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(send_while_busy_a, send && (tx_wait_q || tx_active_q), clk_i, rst_ni)
-  `WCI_ASSERT_NEVER(leader_locked_a, locked_q && !follower, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(tx_role_off_a, (bin_active_o || tx_q.waiting) && !role_on, clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(send_while_busy_a, send && (tx_q.waiting || tx_q.active), clk_i, rst_ni)
+  `WCI_ASSERT_NEVER(leader_locked_a, loop_q.locked && !follower, clk_i, rst_ni)
   `WCI_ASSERT_KNOWN(outputs_known_a, {bin_tx_o, bin_active_o, steer_o, busy_o}, clk_i, rst_ni)
 
 `ifndef SYNTHESIS
@@ -719,8 +772,8 @@ module wci_bil
   `WCI_COVER(lock_c, status_o.lock_event, clk_i, rst_ni)
   `WCI_COVER(unlock_c, status_o.unlock_event, clk_i, rst_ni)
   `WCI_COVER(coarse_c, steer_o.coarse, clk_i, rst_ni)
-  `WCI_COVER(saturation_c, step_q == BIL_STEP_PROPORTIONAL && sum_over, clk_i, rst_ni)
-  `WCI_COVER(holdover_c, holdover && freq_q != integral_q, clk_i, rst_ni)
+  `WCI_COVER(saturation_c, loop_q.step == BIL_STEP_PROPORTIONAL && sum_over, clk_i, rst_ni)
+  `WCI_COVER(holdover_c, holdover && loop_q.freq != loop_q.integral, clk_i, rst_ni)
   `WCI_COVER(loss_c, loss, clk_i, rst_ni)
   `WCI_COVER(stale_c,
              judge && message_valid && follower && !message_role && hop_match && rx_stale_q, clk_i,
