@@ -4,6 +4,7 @@ The generator only builds stimulus: commits, stimulation status and the bits of 
 processor. Every expected value comes from the reference model through dv/model/check_bil.py.
 """
 
+import functools
 import os
 import random
 import subprocess
@@ -26,7 +27,7 @@ from wci_bil_model import encode as message  # noqa: E402
 
 
 def words(role=0, interval=1, offset=0, latency=0, lock_window=16, unlock_window=64,
-          kp_shift=8, ki_shift=13, lock_count=8, loss_count=16):
+          kp_shift=6, ki_shift=12, lock_count=8, loss_count=16):
     w0 = role | (interval << 8) | ((offset & 0xFFFF) << 16)
     w1 = latency | (lock_window << 16) | (unlock_window << 24)
     w2 = kp_shift | (ki_shift << 8) | (lock_count << 16) | (loss_count << 24)
@@ -126,13 +127,16 @@ def follower_slot(k, hop):
 
 # scenarios
 
+# gains of the cases that do not test the loop itself
+ROUTINE_GAINS = {"kp_shift": 8, "ki_shift": 13}
+
 
 def build_rx_errors(build):
     """Bursts of the wrong length, sync word and CRC, and bursts split or joined by the gaps
     between their bits, at a follower and at a leader."""
     s = Scenario("rx_errors", build)
     hop = 4
-    s.commit(-1, 100, hop=hop, role=2, latency=40, offset=0)
+    s.commit(-1, 100, hop=hop, role=2, latency=40, offset=0, **ROUTINE_GAINS)
     good = message(0, hop, 7, 0b0110)
     slot = 0
     for bits, kwargs in [
@@ -191,7 +195,7 @@ def build_wrap(build):
     s = Scenario("wrap", build)
     hop = 4 if build == "small" else 8
     pc = SAMPLE * hop
-    s.commit(-1, 100, hop=hop, role=2, interval=1)
+    s.commit(-1, 100, hop=hop, role=2, interval=1, **ROUTINE_GAINS)
     targets = [pc // 2 - 1, pc // 2, -pc // 2, -pc // 2 - 1, pc // 2 + 1, -pc // 2 + 1,
                3 * pc + 5, -5 * pc - 7, 7 * pc + pc // 2, -8 * pc - pc // 2 - 1, 0, -1]
     slot = single_messages(s, 1, hop, targets)
@@ -203,7 +207,7 @@ def build_coarse_ends(build):
     """Errors just past the coarse limit on both sides and on it, for the smallest, the largest
     and an odd hop, so k reaches 1 and hop - 1."""
     s = Scenario("coarse_ends", build)
-    s.commit(-1, 100, hop=4, role=2, kp_shift=8)
+    s.commit(-1, 100, hop=4, role=2, **ROUTINE_GAINS)
     slot = 1
     for hop in (4, 32, 5):
         pc = SAMPLE * hop
@@ -225,15 +229,14 @@ def lock_setup(s, hop, offset, latency, error, ppm, **loop):
     return Peer(s, first, hop, ppm=ppm, latency=latency)
 
 
-def build_lock(build):
+def build_lock(build, name="lock", **gains):
     """Acquisition from a grid more than a sample away, with a frequency offset: coarse steps,
     the loop and lock, with a locked follower sending at every opportunity. Then a phase jump of
     the leader beyond the unlock window, and a reset of the leader, which is silent for a while
     and comes back on a new grid with its slot count from zero."""
-    s = Scenario("lock", build)
+    s = Scenario(name, build)
     hop = 8 if build == "large" else 4
-    peer = lock_setup(s, hop, offset=-40, latency=150, error=8150, ppm=40.0, kp_shift=6,
-                      ki_shift=11)
+    peer = lock_setup(s, hop, offset=-40, latency=150, error=8150, ppm=40.0, **gains)
     slots, jump, silent, back = (230, 80, 120, 140) if hop == 8 else (330, 120, 170, 200)
     for k in range(2, slots):
         if k == jump:
@@ -249,13 +252,13 @@ def build_lock(build):
     return s
 
 
-def build_saturation(build):
-    """A large gain that saturates the loop, so W sits at its limit and I is frozen, until the
+def build_saturation(build, name="saturation", **gains):
+    """An error that saturates the loop, so W sits at its limit and I is frozen, until the
     error has come down."""
-    s = Scenario("saturation", build)
+    s = Scenario(name, build)
     hop = 4
-    peer = lock_setup(s, hop, offset=0, latency=60, error=-700, ppm=-60.0, kp_shift=3,
-                      ki_shift=10, lock_window=8, lock_count=4)
+    peer = lock_setup(s, hop, offset=0, latency=60, error=-700, ppm=-60.0, lock_window=8,
+                      lock_count=4, **gains)
     slots = 260
     for k in range(1, slots):
         peer.send(k)
@@ -263,13 +266,13 @@ def build_saturation(build):
     return s
 
 
-def build_holdover(build):
+def build_holdover(build, name="holdover", **gains):
     """Lock, then silence for interval + 1 and for loss_count slots, then messages that do not
     steer (another hop, the follower role, errors), and reacquisition."""
-    s = Scenario("holdover", build)
+    s = Scenario(name, build)
     hop = 4
-    peer = lock_setup(s, hop, offset=25, latency=90, error=300, ppm=25.0, kp_shift=5,
-                      ki_shift=10, lock_count=6, loss_count=12, interval=2)
+    peer = lock_setup(s, hop, offset=25, latency=90, error=300, ppm=25.0, lock_count=6,
+                      loss_count=12, interval=2, **gains)
     k = 1
     while k < 90:
         peer.send(k)
@@ -305,7 +308,7 @@ def build_conflict(build):
     and the peer record they leave."""
     s = Scenario("conflict", build)
     hop = 8
-    s.commit(-1, 100, hop=hop, role=2, latency=0)
+    s.commit(-1, 100, hop=hop, role=2, latency=0, **ROUTINE_GAINS)
     slot = 0
     for role, mhop, status in [(1, 8, 0b1000), (0, 9, 0b0001), (1, 4, 0b1111), (0, 32, 0b0100),
                                (1, 8, 0), (0, 8, 0b0010)]:
@@ -326,7 +329,7 @@ def build_sending(build):
     every second opportunity while unlocked, interval above 1, a skipped opportunity while the
     previous message is still sent, and the status bits at the slot."""
     s = Scenario("sending", build)
-    s.commit(-1, 100, hop=8, role=1, interval=1)
+    s.commit(-1, 100, hop=8, role=1, interval=1, **ROUTINE_GAINS)
     s.stim(-1, 20000, 1, 0, 0)
     s.stim(-1, 20000 + 32000 * 2, 1, 1, 0)
     s.stim(-1, 20000 + 32000 * 3, 0, 0, 1)
@@ -351,7 +354,7 @@ def build_role_change(build):
     is pending, role 3 as off, and a reset of the unit."""
     s = Scenario("role_change", build)
     hop = 4
-    s.commit(-1, 100, hop=hop, role=1, interval=1)
+    s.commit(-1, 100, hop=hop, role=1, interval=1, **ROUTINE_GAINS)
     # leader message on the line at the boundary of the second interval
     s.commit(0, 600, role=2, latency=0, offset=0)
     s.burst(1, 1000, message(0, hop, 1, 0))
@@ -379,7 +382,7 @@ def build_edges(build):
     ends a coarse step and in the cycle before it."""
     s = Scenario("edges", build)
     hop = 4
-    s.commit(-1, 100, hop=hop, role=2)
+    s.commit(-1, 100, hop=hop, role=2, **ROUTINE_GAINS)
     s.burst(-1, FIRST_BOUNDARY + 100, message(0, hop, 0, 0))
 
     # bit 19 one cycle after a link tick, bit 20 in the cycle of the third tick after it
@@ -410,9 +413,13 @@ BUILDERS = {
     "rx_errors": build_rx_errors,
     "wrap": build_wrap,
     "coarse_ends": build_coarse_ends,
-    "lock": build_lock,
-    "saturation": build_saturation,
-    "holdover": build_holdover,
+    "lock": functools.partial(build_lock, kp_shift=6, ki_shift=11),
+    "saturation": functools.partial(build_saturation, kp_shift=3, ki_shift=10),
+    "holdover": functools.partial(build_holdover, kp_shift=5, ki_shift=10),
+    # the same loop cases at the reset gains of the register block
+    "lock_reset_gains": functools.partial(build_lock, name="lock_reset_gains"),
+    "saturation_reset_gains": functools.partial(build_saturation, name="saturation_reset_gains"),
+    "holdover_reset_gains": functools.partial(build_holdover, name="holdover_reset_gains"),
     "conflict": build_conflict,
     "sending": build_sending,
     "role_change": build_role_change,
