@@ -1231,8 +1231,7 @@ lock-full-hop32 only 9.
 
 holdover runs the follower at 40 ppm. At 80 ppm the slot error during the holdover came to 31.9 cycles
 against the bound of 32, because at the reset gains the integral has learnt the drift only slowly when the
-messages stop. The unit scenarios commit shifts of 8 and 13 unless they set their own, so the reset gains of
-6 and 12 run on the RTL only in the two-processor tests.
+messages stop.
 
 The simulation of ``test-bil-model`` is independent of the model in its code but not in its reading of the
 specification, because the two were written together. A misreading that both share would not show.
@@ -1358,7 +1357,10 @@ state, and their coverage is merged with that of the top-level tests.
        short and long silences and messages that do not steer (holdover), valid messages with the own role
        or another hop (conflict), start ticks with the offset at both clamps, intervals above 1 and skipped
        opportunities (sending), role changes while a message is sent, a burst is open or a step is pending,
-       role 3 and a reset (role_change), and the edges of the burst and step rules (edges)
+       role 3 and a reset (role_change), and the edges of the burst and step rules (edges). The
+       scenarios commit the reset gains (shifts 6 and 12) unless they set their own, and lock,
+       saturation and holdover also run at those gains (lock_reset_gains, saturation_reset_gains,
+       holdover_reset_gains)
 
 The wci_stim testbench drives ``timebase_i``, lengthens the slot interval of a step by its coarse samples
 and holds or skips cycle 2001 of a corrected sample period. The handoff cycles of the frames that wci_link
@@ -1462,7 +1464,7 @@ small binary, the other eleven bilateral runs and ``make bil-full`` were not mea
      - ``make test-bil-model``
      - 19
      - 23
-   * - test-bil, both builds compiled, ten scenarios each
+   * - test-bil, both builds compiled, ten scenarios each (before the three at the reset gains)
      - ``make JOBS=2 test-bil``
      - 76
      - 61
