@@ -182,9 +182,11 @@ module wci_bil_formal
         `CHECK(coarse_width_a, !coarse_q);
         `CHECK(coarse_unlocked_a, role_q == BIL_ROLE_FOLLOWER && !status.locked);
         `CHECK(coarse_range_a, steer.samples != '0 && steer.samples < tick_i.hop);
-        `CHECK(coarse_error_a, error >= -(period / 2) && error < period / 2
+        `CHECK(coarse_error_a,
+               error >= -(period / 2) && error < period / 2
                && (error > CoarseLimit || error < -CoarseLimit));
-        `CHECK(coarse_value_a, int'(steer.samples) * CYCLES_PER_SAMPLE <= error_wrapped + CoarseLimit
+        `CHECK(coarse_value_a,
+               int'(steer.samples) * CYCLES_PER_SAMPLE <= error_wrapped + CoarseLimit
                && error_wrapped + CoarseLimit < (int'(steer.samples) + 1) * CYCLES_PER_SAMPLE);
       end
 
@@ -196,12 +198,14 @@ module wci_bil_formal
 
       // role off, and the cycle after a role change
       if (role_q == BIL_ROLE_OFF) begin
-        `CHECK(off_outputs_a, !bin_tx && !bin_active && !steer.fine && !steer.coarse && events == '0
+        `CHECK(off_outputs_a,
+               !bin_tx && !bin_active && !steer.fine && !steer.coarse && events == '0
                && !status.locked && status.freq == '0 && status.peer == '0);
         `CHECK(off_busy_a, busy == (tick_i.commit && role != BIL_ROLE_OFF));
       end
       if (restart_q) begin
-        `CHECK(restart_outputs_a, !bin_tx && !bin_active && !steer.fine && !steer.coarse
+        `CHECK(restart_outputs_a,
+               !bin_tx && !bin_active && !steer.fine && !steer.coarse
                && events == '0 && !status.locked && status.freq == '0 && status.peer == '0);
       end
     end
@@ -236,26 +240,28 @@ module wci_bil_formal
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
       `CHECK(role_a, u_dut.role_q == role_q);
-      `CHECK(integral_clamp_a, u_dut.integral_q <= BIL_FREQ_W'(WordLimit)
+      `CHECK(integral_clamp_a,
+             u_dut.integral_q <= BIL_FREQ_W'(WordLimit)
              && u_dut.integral_q >= -BIL_FREQ_W'(WordLimit));
       if (role_q == BIL_ROLE_OFF) begin
-        `CHECK(off_idle_a, step == BIL_STEP_IDLE && !u_dut.rx_open_q && !u_dut.tx_wait_q
-               && !u_dut.tx_active_q);
+        `CHECK(off_idle_a,
+               step == BIL_STEP_IDLE && !u_dut.rx_open_q && !u_dut.tx_wait_q && !u_dut.tx_active_q);
       end
 
       // decision, between two link ticks
       if (steer.fine) `CHECK(fine_cycle_a, c == CYCLE_W'(1));
       if (steer.coarse) `CHECK(coarse_cycle_a, phase == 5'd16 && step == BIL_STEP_IDLE);
       if (step != BIL_STEP_IDLE) begin
-        `CHECK(decision_cycle_a,
-               role_q == BIL_ROLE_FOLLOWER && phase == decision_cycle(step, shift));
+        `CHECK(decision_cycle_a, role_q == BIL_ROLE_FOLLOWER && phase == decision_cycle(step, shift
+               ));
       end
       if (step == BIL_STEP_WRAP) `CHECK(wrap_shift_a, shift < 3'(BIL_WRAP_STEPS));
       if (step == BIL_STEP_DIVIDE) `CHECK(divide_shift_a, shift < 3'(BIL_DIVIDE_STEPS));
 
       // accumulator at each step
       if (step == BIL_STEP_OFFSET) begin
-        `CHECK(offset_acc_a, acc >= -(65535 + ArrivalCycles) && acc < PositionLimit - ArrivalCycles);
+        `CHECK(offset_acc_a,
+               acc >= -(65535 + ArrivalCycles) && acc < PositionLimit - ArrivalCycles);
       end
       if (step == BIL_STEP_WRAP) begin
         `CHECK(wrap_acc_a,
@@ -264,7 +270,8 @@ module wci_bil_formal
       if (step == BIL_STEP_FOLD) `CHECK(fold_acc_a, acc >= -period && acc < period);
       if (step == BIL_STEP_ERROR) `CHECK(error_acc_a, acc >= 0 && acc < period);
       if (step == BIL_STEP_DIVIDE) begin
-        `CHECK(divide_error_a, !status.locked && error >= -(period / 2) && error < period / 2
+        `CHECK(divide_error_a,
+               !status.locked && error >= -(period / 2) && error < period / 2
                && (error > CoarseLimit || error < -CoarseLimit));
         `CHECK(divide_acc_a, acc >= 0 && acc < divide_unit);
         `CHECK(divide_quotient_a,
@@ -296,10 +303,10 @@ module wci_bil_formal
 
   always_ff @(posedge clk_i) begin
     if (rst_ni && !init_q) begin
-      coarse_c: cover (steer.coarse);
-      lengthen_c: cover (steer.fine && steer.lengthen);
-      shorten_c: cover (steer.fine && !steer.lengthen);
-      saturated_c: cover (step == BIL_STEP_INTEGRAL && saturated);
+      coarse_c : cover (steer.coarse);
+      lengthen_c : cover (steer.fine && steer.lengthen);
+      shorten_c : cover (steer.fine && !steer.lengthen);
+      saturated_c : cover (step == BIL_STEP_INTEGRAL && saturated);
     end
   end
 

@@ -1,7 +1,7 @@
 TESTS += test-bil
 
 BIL_CASES := rx_errors wrap coarse_ends lock saturation holdover conflict sending role_change edges
-BIL_RTL := rtl/lib/wci_clock_gate.sv rtl/bil/wci_bil.sv dv/unit/bil/wci_bil_logger.sv
+BIL_RTL := rtl/lib/wci_clock_gate.sv rtl/bil/wci_bil.sv dv/unit/bil/wci_bil_logger.sv dv/formal/wci_bil_sva.sv
 
 .PHONY: test-bil
 test-bil:
