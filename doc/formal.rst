@@ -4,11 +4,11 @@ Formal proofs
 The invariants that simulation is least likely to reach in every corner are proved with SymbiYosys on
 the small build (16 channels, 16 electrodes, 4 strategies). There are proofs for the timebase
 (wci_ctl_timebase), the forward link (wci_link), the pulse output (wci_stim, and wci_stim_checker on its
-own) and the strategy arbiter (wci_arb). Each proof drives one unit from unconstrained inputs that are
-limited only by the tick, configuration and handshake rules of the interface specification. The unit is
-judged at its ports against a shadow model kept in the proof wrapper, so the properties are stated in
-the terms of the specification and not of the RTL. No formal-only build package is needed, because the
-proofs converge at the small build.
+own), the strategy arbiter (wci_arb) and the corrections of bilateral synchronization (wci_bil). Each
+proof drives one unit from unconstrained inputs that are limited only by the tick, configuration and
+handshake rules of the interface specification. The unit is judged at its ports against a shadow model
+kept in the proof wrapper, so the properties are stated in the terms of the specification and not of the
+RTL. No formal-only build package is needed, because the proofs converge at the small build.
 
 Method
 ======
@@ -35,12 +35,12 @@ number of bits seen on the wire). They are proved together with the properties. 
 to make the induction close, and a wrong helper makes the proof fail, never pass.
 
 Every proof starts in reset. After the first cycle ``rst_ni`` is free, so a reset can occur in any
-cycle, including in the middle of a frame. The cover task of the timebase proof is the one exception
-(see Timebase). In the link, stim and arbiter proofs the tick strobes are inputs and can come in any
-cycle allowed by the rules listed with each proof. The cycle counts between ticks (32 cycles per link
-bit and 4,000 per sample, or 31, 33, 3,999 and 4,001 around a fine correction) are not modelled there,
-so those proofs hold for every spacing that the rules allow, the real one included. The timebase proof
-is the one that counts cycles.
+cycle, including in the middle of a frame. The cover tasks of the timebase and wci_bil proofs are the
+exceptions (see Timebase and Bilateral synchronization). In the link, stim and arbiter proofs the tick
+strobes are inputs and can come in any cycle allowed by the rules listed with each proof. The cycle
+counts between ticks (32 cycles per link bit and 4,000 per sample, or 31, 33, 3,999 and 4,001 around a
+fine correction) are not modelled there, so those proofs hold for every spacing that the rules allow,
+the real one included. The timebase proof is the one that counts cycles.
 
 .. list-table::
    :header-rows: 1
@@ -75,6 +75,11 @@ is the one that counts cycles.
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 4)
      - smtbmc yices, 40
+   * - ``wci_bil``
+     - wci_bil
+     - smtbmc bitwuzla
+     - unbounded (k-induction, k = 4)
+     - smtbmc yices, 56
 
 The abc pdr engine was also run on the link, checker and arbiter wrappers and did not converge within
 several minutes, because the shadow comparisons are arithmetic. It is not used, and it was not run
@@ -147,8 +152,9 @@ reached from reset.
 
 Left out: the pins ``pdm_clk_o``, ``tdm_bclk_o`` and ``tdm_fsync_o``, and the ``frame_start``,
 ``slot_frame``, ``commit``, ``wake``, ``asleep`` and ``frame_id`` fields of ``tick_o``. Sleep and the
-commit rule are therefore not checked, and ``copy_o`` is used only to load the hop. The bound k <= 62
-that the stim proofs assume at a slot is not proved, because ``steer_i`` is free here.
+commit rule are therefore not checked, and ``copy_o`` is used only to load the hop. ``steer_i`` is
+free here, so the bound k <= 62 that the stim proofs assume at a slot follows only together with the
+wci_bil proof, which shows that wci_bil requests 0 < k < hop (see Bilateral synchronization).
 
 Forward link (wci_link)
 =======================
@@ -333,6 +339,141 @@ override or fallback switch (step 4).
 
 Left out: the blend values, the confirmation count and the margin rule. The proof shows that no switch
 comes too early or without a token, not that a due switch is made.
+
+Bilateral synchronization (wci_bil)
+===================================
+
+The wrapper drives wci_bil at its ports, on the ungated clock. The cycle number c of
+``timebase_i.cycle`` is a free input that follows the rules of the timebase, and the tick strobes are
+tied to it. A steering message is decided in the 16 cycles after the link tick that closes its burst,
+so no link tick, commit or hop change falls inside a decision. The shadow keeps the role in force
+(``cfg_i.role`` of the previous cycle, with 3 read as off) and the previous cycle of ``tick_i.sample``,
+of both requests and of the integral. The request properties compare ``steer_o`` with ``status_o`` and
+``tick_i.hop`` of the same cycle. In the table, k is ``steer_o.samples``, e is
+``status_o.phase_error``, W is ``status_o.freq`` and Pc = 4000 x ``tick_i.hop``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - One request
+     - ``steer_o.fine`` and ``steer_o.coarse`` are never high in the same cycle.
+   * - Fine request
+     - ``steer_o.fine`` is high only in the cycle after a ``tick_i.sample`` cycle, never in two
+       cycles in a row, and only with the role follower.
+   * - Coarse request
+     - ``steer_o.coarse`` is never high in two cycles in a row, and only with the role follower while
+       ``status_o.locked`` is low.
+   * - Coarse range
+     - 0 < k < ``tick_i.hop``.
+   * - Coarse error and value
+     - At a coarse request, e lies in -Pc / 2 to Pc / 2 - 1 with \|e\| > 2,000, and
+       k = floor((e' + 2000) / 4000), where e' = e for e >= 0 and e' = e + Pc otherwise.
+   * - Frequency clamp
+     - W lies in -65,536 to 65,536 in every cycle.
+   * - Leader
+     - W is 0 and ``status_o.locked`` is low unless the role is follower.
+   * - Frozen integral
+     - When the integral I changes other than at a role change, \|I + ((e x 65536) >> kp_shift)\| was
+       at most 65,536 at full width in the cycle before, so I never moves while the loop is saturated.
+   * - Role off
+     - After reset, and from the cycle after the commit that sets the role off, ``bin_tx_o``,
+       ``bin_active_o``, both requests, the five events and ``status_o.locked`` are low, and W and the
+       peer record are 0. ``busy_o`` is low, except in a commit cycle that sets a role, where it is
+       high.
+   * - Role change
+     - In the cycle after a commit that changes the role, the outputs listed under role off have the
+       values given there.
+
+I is not at the ports. W shows it only during holdover, which no output marks, so the frozen integral
+is stated on the unit's integral register (``integral_q``), read through a hierarchical reference. The
+wrapper computes the saturation itself, from e, ``kp_shift`` and I at full width. The unit limits the
+proportional term to 19 bits before the sum, so the property also shows that this limit never changes
+the saturation decision.
+
+The coarse range together with the timebase proof bounds the step at a slot. The timebase carries the
+k of the accepted request, and a request has k below the hop, which the CTL block clamps to 32, so k
+is at most 31 at every slot.
+
+The helper invariants place every step of the decision (``step_q``, ``shift_q``) at its cycle after
+the link tick, which is c mod 32. They bound the accumulator (``acc_q``) after the offset, in each
+step of the wrap into one frame period and after the fold. During the division they keep the partial
+quotient (``samples_q``) and the remainder equal to e' + 2000. They keep a burst that opens during a
+decision below three bits, so no timestamp falls into a decision, and keep the timestamp of an open
+burst below 2^18. They also match the role and the saturation flag of the unit (``role_q``,
+``saturated_q``) to the shadow, keep I within the clamp, and hold the decision, the receiver and the
+transmitter idle with the role off.
+
+Assumptions:
+
+* The prove task starts in reset, and ``rst_ni`` is free after the first cycle.
+* c is below 4,000. It is 0 in reset and in the first cycle after it, and otherwise advances by 1
+  and wraps from 3,999 to 0, except that c = 2001 can last one more cycle or c = 2000 can be followed
+  by c = 2002. Any sample period can therefore have a fine correction, whether the unit asked for one
+  or not.
+* ``tick_i.sample`` is high exactly when c = 0 and ``tick_i.link_bit`` exactly when c mod 32 = 0.
+  ``boundary`` comes only at c = 512, ``slot`` exactly at c = 2912 of a sample period with a
+  boundary, and ``commit`` only with ``boundary``. Which sample periods have a boundary is free, so
+  slot intervals of every length are covered, with and without a coarse step.
+* ``timebase_i.coarse`` is 0 outside slot cycles and free at a slot.
+* ``tick_i.hop`` is in 4..32. ``cfg_i`` and ``tick_i.hop`` change only in a commit cycle and hold their
+  reset values in reset.
+* Received bits (``bin_bit_i.valid``) are at least 11 cycles apart. The radio strobe is high and low
+  for at least 100 ns each, so its rising edges are at least 12.8 cycles apart, and sampling on the
+  clock and a late resolving synchronizer flop can bring two bits as close as 11 cycles. The bit
+  values and the length and spacing of bursts are otherwise free.
+* ``stim_status_i``, ``tick_i.asleep`` and the other fields of ``tick_i`` are free.
+
+The cover task starts from any state that meets the properties and helpers, as in the timebase proof,
+because a steering message is judged at least 3,000 cycles after reset even with a boundary in every
+sample period, and more than 30,000 after the first boundary of the timebase. The decision is idle and
+neither request is high in its first cycle, so the coarse request and the saturated decision follow a
+steering message judged in the trace. It reaches a lengthening and a shortening fine request at step
+2, a decision with the loop saturated at step 13 and a coarse request at step 17.
+
+Left out: the message format and start tick on ``bin_tx_o``, the judgement of received bursts, the
+peer record and the conflict, mismatch and discard events of a valid message, the phase error against
+the timestamp, offset and latency, lock, holdover and loss of lock, the accumulator S behind the fine
+requests, and ``busy_o`` while a role is set. The proof shows when a request may come and what k it
+carries, not that a due correction is made. With the role off, the slot count since the last steering
+message and the position base of the unit still move at slots on the ungated clock, where the gated
+unit gets no edge. The commit that sets a role resets both, so no output differs.
+
+The properties also run as concurrent assertions in the bind module ``wci_bil_sva.sv``, which the
+wci_bil unit test compiles and which sees the gated clock of the unit there. The two-processor and
+top-level tests do not compile it.
+
+The prove task was checked with a fault put into a copy of ``rtl/bil/wci_bil.sv``, one at a time, and
+every fault made it fail. Only the busy fault is reached in the base case (step 2), because every
+other fault needs a message or a slot. The others fail the induction step, with the assertions below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failing assertions
+   * - ``steer_o.samples`` is k + 1
+     - ``coarse_range_a``, ``coarse_value_a``
+   * - 2,001 instead of 2,000 is added before the division
+     - ``divide_quotient_a``
+   * - A coarse step is also decided while locked
+     - ``divide_error_a``
+   * - The integral is updated while the loop is saturated
+     - ``integral_frozen_a``
+   * - The clamp allows 65,537
+     - ``integral_clamp_a``
+   * - A fine request is also raised after a slot
+     - ``fine_after_sample_a``, ``fine_cycle_a``
+   * - A message is sent at an opportunity with the role off
+     - ``off_idle_a``
+   * - A role change leaves the peer record
+     - ``restart_outputs_a``
+   * - ``busy_o`` follows the sample, slot and link ticks with the role off
+     - ``off_busy_a`` (base case)
+
+Last run from ``make formal-wci_bil``, beside other builds: prove passed in 5 s (k-induction, k = 4)
+and cover in 3 s, the elapsed times that SymbiYosys reports.
 
 Concurrent assertions
 =====================
