@@ -15,6 +15,7 @@ module wci_bil_formal
   localparam int CoarseLimit = BIL_COARSE_LIMIT;
   localparam int ArrivalCycles = BIL_ARRIVAL_TICKS * LINK_BIT_PERIOD;
   localparam int PositionLimit = 1 << BIL_POSITION_W;
+  localparam int LatencyLimit = (1 << 16) - 1;
   localparam logic [CYCLE_W-1:0] LastCycle = CYCLE_W'(CYCLES_PER_SAMPLE - 1);
   localparam logic [CYCLE_W-1:0] Correction = CYCLE_W'(CORRECTION_CYCLE);
 
@@ -211,7 +212,7 @@ module wci_bil_formal
     end
   end
 
-  // helpers that tie the decision, the receiver and the transmitter to the cycle number
+  // helper invariants
   function automatic logic [4:0] decision_cycle(wci_bil_step_e step, logic [2:0] shift);
     unique case (step)
       BIL_STEP_OFFSET:       return 5'd1;
@@ -252,8 +253,8 @@ module wci_bil_formal
       if (steer.fine) `CHECK(fine_cycle_a, c == CYCLE_W'(1));
       if (steer.coarse) `CHECK(coarse_cycle_a, phase == 5'd16 && step == BIL_STEP_IDLE);
       if (step != BIL_STEP_IDLE) begin
-        `CHECK(decision_cycle_a, role_q == BIL_ROLE_FOLLOWER && phase == decision_cycle(step, shift
-               ));
+        `CHECK(decision_role_a, role_q == BIL_ROLE_FOLLOWER);
+        `CHECK(decision_cycle_a, phase == decision_cycle(step, shift));
       end
       if (step == BIL_STEP_WRAP) `CHECK(wrap_shift_a, shift < 3'(BIL_WRAP_STEPS));
       if (step == BIL_STEP_DIVIDE) `CHECK(divide_shift_a, shift < 3'(BIL_DIVIDE_STEPS));
@@ -261,7 +262,7 @@ module wci_bil_formal
       // accumulator at each step
       if (step == BIL_STEP_OFFSET) begin
         `CHECK(offset_acc_a,
-               acc >= -(65535 + ArrivalCycles) && acc < PositionLimit - ArrivalCycles);
+               acc >= -(LatencyLimit + ArrivalCycles) && acc < PositionLimit - ArrivalCycles);
       end
       if (step == BIL_STEP_WRAP) begin
         `CHECK(wrap_acc_a,
@@ -279,7 +280,7 @@ module wci_bil_formal
       end
       if (step == BIL_STEP_INTEGRAL) `CHECK(saturation_a, u_dut.saturated_q == saturated);
 
-      // receiver: no timestamp during a decision, and the timestamp is a position
+      // receiver around a decision
       if (u_dut.rx_open_q) `CHECK(rx_count_a, u_dut.rx_count_q != '0);
       if (u_dut.rx_open_q && u_dut.rx_count_q >= 6'(BIL_SYNC_BITS)) begin
         `CHECK(timestamp_a, step == BIL_STEP_IDLE && acc >= 0 && acc < PositionLimit);
