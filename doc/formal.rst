@@ -386,9 +386,9 @@ of both requests and of the integral. The request properties compare ``steer_o``
      - In the cycle after a commit that changes the role, the outputs listed under role off have the
        values given there.
 
-I is not at the ports. W shows it only during holdover, which no output marks, so the frozen integral
-is stated on the unit's integral register (``integral_q``), read through a hierarchical reference. The
-wrapper computes the saturation itself, from e, ``kp_shift`` and I at full width. The unit limits the
+I is not at the ports. W shows it only during holdover, which no output marks, so the frozen integral is
+stated on the unit's integral (``loop_q.integral``), read through a hierarchical reference. The wrapper
+computes the saturation itself, from e, ``kp_shift`` and I at full width. The unit limits the
 proportional term to 19 bits before the sum, so the property also shows that this limit never changes
 the saturation decision.
 
@@ -396,11 +396,11 @@ The coarse range together with the timebase proof bounds the step at a slot. The
 k of the accepted request, and a request has k below the hop, which the CTL block clamps to 32, so k
 is at most 31 at every slot.
 
-The helper invariants place every step of the decision (``step_q``, ``shift_q``) at its cycle after
-the link tick, which is c mod 32. They bound the accumulator (``acc_q``) after the offset, in each
+The helper invariants place every step of the decision (``loop_q.step``, ``loop_q.shift``) at its cycle
+after the link tick, which is c mod 32. They bound the accumulator (``acc_q``) after the offset, in each
 step of the wrap into one frame period and after the fold. During the division they keep the partial
-quotient (``samples_q``) and the remainder equal to e' + 2000. They keep a burst that opens during a
-decision below three bits, so no timestamp falls into a decision, and keep the timestamp of an open
+quotient (``loop_q.samples``) and the remainder equal to e' + 2000. They keep a burst that opens during
+a decision below three bits, so no timestamp falls into a decision, and keep the timestamp of an open
 burst below 2^18. They also match the role and the saturation flag of the unit (``role_q``,
 ``saturated_q``) to the shadow, keep I within the clamp, and hold the decision, the receiver and the
 transmitter idle with the role off.
@@ -445,8 +445,10 @@ wci_bil unit test compiles and which sees the gated clock of the unit there. The
 top-level tests do not compile it.
 
 The prove task was checked with a fault put into a copy of ``rtl/bil/wci_bil.sv``, one at a time, and
-every fault made it fail. Only the busy fault is reached in the base case (step 2), because every
-other fault needs a message or a slot. The others fail the induction step, with the assertions below.
+every fault made it fail. Only the busy fault is reached in the base case (step 2), because every other
+fault needs a message or a slot. The others fail the induction step, with the assertions below. The
+failing assertions are those of the counterexample that the solver finds, so the set can change when the
+RTL is restructured even though the fault is still caught. The runs were made on the current file.
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +456,7 @@ other fault needs a message or a slot. The others fail the induction step, with 
    * - Fault
      - Failing assertions
    * - ``steer_o.samples`` is k + 1
-     - ``coarse_range_a``, ``coarse_value_a``
+     - ``coarse_value_a``
    * - 2,001 instead of 2,000 is added before the division
      - ``divide_quotient_a``
    * - A coarse step is also decided while locked
@@ -462,13 +464,13 @@ other fault needs a message or a slot. The others fail the induction step, with 
    * - The integral is updated while the loop is saturated
      - ``integral_frozen_a``
    * - The clamp allows 65,537
-     - ``integral_clamp_a``
+     - ``freq_clamp_a``
    * - A fine request is also raised after a slot
      - ``fine_after_sample_a``, ``fine_cycle_a``
    * - A message is sent at an opportunity with the role off
      - ``off_idle_a``
    * - A role change leaves the peer record
-     - ``restart_outputs_a``
+     - ``off_outputs_a``, ``restart_outputs_a``
    * - ``busy_o`` follows the sample, slot and link ticks with the role off
      - ``off_busy_a`` (base case)
 

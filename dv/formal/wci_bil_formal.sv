@@ -123,7 +123,7 @@ module wci_bil_formal
   logic saturated;
 
   assign proportional = $signed({status.phase_error, 16'h0000}) >>> cfg_i.kp_shift;
-  assign loop_sum = 36'(proportional) + 36'($signed(u_dut.integral_q));
+  assign loop_sum = 36'(proportional) + 36'($signed(u_dut.loop_q.integral));
   assign saturated = loop_sum > 36'sd65536 || loop_sum < -36'sd65536;
 
   logic sample_q;
@@ -149,7 +149,7 @@ module wci_bil_formal
       coarse_q    <= steer.coarse;
       restart_q   <= restart;
       saturated_q <= saturated;
-      integral_q  <= u_dut.integral_q;
+      integral_q  <= u_dut.loop_q.integral;
     end
   end
 
@@ -195,7 +195,8 @@ module wci_bil_formal
       `CHECK(freq_clamp_a,
              status.freq <= BIL_FREQ_W'(WordLimit) && status.freq >= -BIL_FREQ_W'(WordLimit));
       if (role_q != BIL_ROLE_FOLLOWER) `CHECK(leader_idle_a, status.freq == '0 && !status.locked);
-      if (u_dut.integral_q != integral_q && !restart_q) `CHECK(integral_frozen_a, !saturated_q);
+      if (u_dut.loop_q.integral != integral_q && !restart_q)
+        `CHECK(integral_frozen_a, !saturated_q);
 
       // role off, and the cycle after a role change
       if (role_q == BIL_ROLE_OFF) begin
@@ -232,8 +233,8 @@ module wci_bil_formal
   int acc;
   int divide_unit;
 
-  assign step = u_dut.step_q;
-  assign shift = u_dut.shift_q;
+  assign step = u_dut.loop_q.step;
+  assign shift = u_dut.loop_q.shift;
   assign phase = c[4:0];
   assign acc = int'($signed(u_dut.acc_q));
   assign divide_unit = CYCLES_PER_SAMPLE << (int'(shift) + 1);
@@ -242,11 +243,11 @@ module wci_bil_formal
     if (rst_ni && !init_q) begin
       `CHECK(role_a, u_dut.role_q == role_q);
       `CHECK(integral_clamp_a,
-             u_dut.integral_q <= BIL_FREQ_W'(WordLimit)
-             && u_dut.integral_q >= -BIL_FREQ_W'(WordLimit));
+             u_dut.loop_q.integral <= BIL_FREQ_W'(WordLimit)
+             && u_dut.loop_q.integral >= -BIL_FREQ_W'(WordLimit));
       if (role_q == BIL_ROLE_OFF) begin
         `CHECK(off_idle_a,
-               step == BIL_STEP_IDLE && !u_dut.rx_open_q && !u_dut.tx_wait_q && !u_dut.tx_active_q);
+               step == BIL_STEP_IDLE && !u_dut.burst_q.open && !u_dut.tx_q.waiting && !u_dut.tx_q.active);
       end
 
       // decision, between two link ticks
@@ -276,19 +277,19 @@ module wci_bil_formal
                && (error > CoarseLimit || error < -CoarseLimit));
         `CHECK(divide_acc_a, acc >= 0 && acc < divide_unit);
         `CHECK(divide_quotient_a,
-               int'(u_dut.samples_q) * divide_unit + acc == error_wrapped + CoarseLimit);
+               int'(u_dut.loop_q.samples) * divide_unit + acc == error_wrapped + CoarseLimit);
       end
       if (step == BIL_STEP_INTEGRAL) `CHECK(saturation_a, u_dut.saturated_q == saturated);
 
       // receiver around a decision
-      if (u_dut.rx_open_q) `CHECK(rx_count_a, u_dut.rx_count_q != '0);
-      if (u_dut.rx_open_q && u_dut.rx_count_q >= 6'(BIL_SYNC_BITS)) begin
+      if (u_dut.burst_q.open) `CHECK(rx_count_a, u_dut.burst_q.count != '0);
+      if (u_dut.burst_q.open && u_dut.burst_q.count >= 6'(BIL_SYNC_BITS)) begin
         `CHECK(timestamp_a, step == BIL_STEP_IDLE && acc >= 0 && acc < PositionLimit);
       end
-      if (step != BIL_STEP_IDLE && u_dut.rx_open_q) begin
-        `CHECK(rx_decision_a, u_dut.rx_count_q <= 6'd2);
-        if (u_dut.rx_count_q == 6'd1) `CHECK(rx_first_a, 5'(bit_gap_q) + 5'd2 <= phase);
-        if (u_dut.rx_count_q == 6'd2) begin
+      if (step != BIL_STEP_IDLE && u_dut.burst_q.open) begin
+        `CHECK(rx_decision_a, u_dut.burst_q.count <= 6'd2);
+        if (u_dut.burst_q.count == 6'd1) `CHECK(rx_first_a, 5'(bit_gap_q) + 5'd2 <= phase);
+        if (u_dut.burst_q.count == 6'd2) begin
           `CHECK(rx_second_a, 5'(bit_gap_q) + 5'(BitSpacing + 2) <= phase);
         end
       end

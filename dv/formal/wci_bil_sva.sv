@@ -133,5 +133,5 @@ bind wci_bil wci_bil_sva u_bil_sva (
     .bin_tx_i    (bin_tx_o),
     .bin_active_i(bin_active_o),
     .busy_i      (busy_o),
-    .integral_i  (integral_q)
+    .integral_i  (loop_q.integral)
 );
