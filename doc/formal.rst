@@ -474,7 +474,7 @@ RTL is restructured even though the fault is still caught. The runs were made on
    * - ``busy_o`` follows the sample, slot and link ticks with the role off
      - ``off_busy_a`` (base case)
 
-Last run from ``make formal-wci_bil``, beside other builds: prove passed in 5 s (k-induction, k = 4)
+Last run from ``make formal-wci_bil``, beside other builds: prove passed in 4 s (k-induction, k = 4)
 and cover in 3 s, the elapsed times that SymbiYosys reports.
 
 Concurrent assertions
