@@ -132,6 +132,15 @@ CTRL) from line 161 to 180, and its text also stands in the branches of IRQ_STAT
 run could not place the row by its text and reported its line as gone. Its line number was set to 180,
 and m30 was run there alone and killed.
 
+The reset values of wci_bil were later written once for each state block, as one reset constant of a
+packed struct, which removed the repeated assignments of the role-change branches. The old text of m35,
+m37, m41, m43 and m44 went with them, so these five rows left the table, among them the survivor m44. A
+sixth draw, ``draw.py --units bil ctl --rows 5 --changed-since 7e4e171`` (7e4e171 is the last commit
+before the change), took five rows for wci_bil (m50 to m54, 2 control rows) from 96 candidate lines. The
+changed lines of wci_ctl are port connections of the new synchronizer instances and gave no candidate.
+The rows were committed before any of them was run. ``dv/mutants/run.py --units bil ctl`` then killed
+every row of the two units but the waived m29.
+
 All 46 rows build, and 23 of them are control rows. The last complete ``.ci/run``, in a clean clone on a
 machine with a load average of 15 to 19 on eight cores, killed 40 rows, m05 and m29 survived under their
 waivers, m32, m33 and m44 survived as known issues, and m30 was reported as lost before its line was set.
@@ -364,84 +373,49 @@ period moved the line of m33 from 41 to 43 by now, and the run places the row by
      - survived, equivalent, known issue
    * - m34
      - bil
-     - ``wci_bil.sv:615``
+     - ``wci_bil.sv:663``
      - control
      - ``end else if (tx_index_next >= CountW'(BIL_SYNC_BITS + BIL_PAYLOAD_BITS)) begin``
      - ``end else if (tx_index_next >= CountW'(BIL_SYNC_BITS - BIL_PAYLOAD_BITS)) begin``
      - killed
-   * - m35
-     - bil
-     - ``wci_bil.sv:477``
-     - control
-     - ``mismatch_event_q <= judge && message_valid && !hop_match;``
-     - ``mismatch_event_q <= judge && message_valid || !hop_match;``
-     - killed
    * - m36
      - bil
-     - ``wci_bil.sv:179``
+     - ``wci_bil.sv:251``
      - control
      - ``if (rx_index >= CountW'(BIL_SYNC_BITS)``
      - ``if (rx_index > CountW'(BIL_SYNC_BITS)``
      - killed
-   * - m37
-     - bil
-     - ``wci_bil.sv:470``
-     - control
-     - ``end else if (restart) begin``
-     - ``end else if (!(restart)) begin``
-     - killed
    * - m38
      - bil
-     - ``wci_bil.sv:440``
+     - ``wci_bil.sv:477``
      - control
      - ``if (tick_i.sample && follower) begin``
      - ``if (!(tick_i.sample && follower)) begin``
      - killed
    * - m39
      - bil
-     - ``wci_bil.sv:143``
+     - ``wci_bil.sv:211``
      - control
      - ``assign timestamp = rx_bit && rx_index == CountW'(BIL_SYNC_BITS - 1);``
      - ``assign timestamp = rx_bit && rx_index == CountW'(BIL_SYNC_BITS + 1);``
      - killed
    * - m40
      - bil
-     - ``wci_bil.sv:571``
+     - ``wci_bil.sv:611``
      - datapath
      - ``end else if (send) begin``
      - ``end else if (!(send)) begin``
      - killed
-   * - m41
-     - bil
-     - ``wci_bil.sv:304``
-     - datapath
-     - ``run_q          <= '0;``
-     - ``run_q          <= '1;``
-     - killed
    * - m42
      - bil
-     - ``wci_bil.sv:157``
+     - ``wci_bil.sv:221``
      - datapath
      - ``end else if (rx_bit) begin``
      - ``end else if (!(rx_bit)) begin``
      - killed
-   * - m43
-     - bil
-     - ``wci_bil.sv:306``
-     - datapath
-     - ``freq_q         <= '0;``
-     - ``freq_q         <= '1;``
-     - killed
-   * - m44
-     - bil
-     - ``wci_bil.sv:308``
-     - datapath
-     - ``since_q        <= '0;``
-     - ``since_q        <= '1;``
-     - survived, equivalent (known issue)
    * - m45
      - bil
-     - ``wci_bil.sv:174``
+     - ``wci_bil.sv:246``
      - datapath
      - ``if (rx_index == '0) begin``
      - ``if (!(rx_index == '0)) begin``
@@ -473,6 +447,41 @@ period moved the line of m33 from 41 to 43 by now, and the run places the row by
      - datapath
      - ``prev_start_q <= prev_start_q - time_t'(step_ticks_q);``
      - ``prev_start_q <= prev_start_q + time_t'(step_ticks_q);``
+     - killed
+   * - m50
+     - bil
+     - ``wci_bil.sv:227``
+     - control
+     - ``end else if (burst_q.open && tick_i.link_bit) begin``
+     - ``end else if (!(burst_q.open && tick_i.link_bit)) begin``
+     - killed
+   * - m51
+     - bil
+     - ``wci_bil.sv:560``
+     - control
+     - ``if (opportunity) schedule_d.sent_last = send;``
+     - ``if (!(opportunity)) schedule_d.sent_last = send;``
+     - killed
+   * - m52
+     - bil
+     - ``wci_bil.sv:631``
+     - datapath
+     - ``tx_d.data = tx_crc_q[15];``
+     - ``tx_d.data = tx_crc_q[15 + 1];``
+     - killed
+   * - m53
+     - bil
+     - ``wci_bil.sv:688``
+     - datapath
+     - ``|| peer_q.conflict_event || peer_q.mismatch_event || peer_q.discard_event;``
+     - ``|| peer_q.conflict_event && peer_q.mismatch_event || peer_q.discard_event;``
+     - killed
+   * - m54
+     - bil
+     - ``wci_bil.sv:376``
+     - datapath
+     - ``loop_d.shift = loop_q.shift - 1'b1;``
+     - ``loop_d.shift = loop_q.shift - 1'b0;``
      - killed
 
 Row m16 survived its first run because no test looked at ``status_o.stimulating``. The wci_stim
