@@ -2312,8 +2312,20 @@ def check_activity(checker, results):
     writes = [a for a in checker.apb if a[1] == "w" and window[0][0] <= a[0] <= window[-1][0]]
     results.expect("activity", not writes, "host writes inside the activity window")
     cycles = window[-1][0] - window[0][0]
-    counts = [window[-1][1][u] - window[0][1][u] for u in range(11)]
-    order = ["u_pdm", "u_fe", "u_fft", "u_env", "u_feat", "u_tree", "u_arb", "u_sel", "u_map", "u_stim", "u_link"]
+    order = ["u_pdm", "u_fe", "u_fft", "u_env", "u_feat", "u_tree", "u_arb", "u_sel", "u_map", "u_stim", "u_link",
+             "u_bil"]
+    widths = {len(fields) for _, fields in window}
+    if not results.expect("activity", widths == {len(order)}, "edge lines with %s unit counts, the check needs %d" % (
+            sorted(widths), len(order))):
+        return
+    counts = [window[-1][1][u] - window[0][1][u] for u in range(len(order))]
+
+    # role word of the BIL block, off from reset until written
+    role_address = regs.REG_BLOCK_BASE + 12 * regs.REG_BLOCK_STRIDE
+    bil_edges = counts[order.index("u_bil")]
+    if not any(a[1] == "w" and a[2] == role_address for a in checker.apb):
+        results.expect("activity", bil_edges == 0, "wci_bil clocked %d times in the window with its role off" % bil_edges)
+
     flops = yosys_flops(checker.build_name, checker.folder)
     total = sum(flops.values())
     enabled_low = 0
@@ -2342,7 +2354,7 @@ def check_activity(checker, results):
                    "write or commit in the window, counted at 0 except the FFT history rows; %.2f %% if they ran at "
                    "their parent clock)" % (100 * low, total, cycles / 64000, gated, 100 * high))
     results.figure("activity: unit clock edges per 1000 cycles %s" % {
-        order[u][2:]: round(1000.0 * counts[u] / cycles, 1) for u in range(11)})
+        order[u][2:]: round(1000.0 * counts[u] / cycles, 1) for u in range(len(order))})
     results.expect("activity", low <= 0.08, "activity %.2f %% above 8 %%" % (100 * low))
 
     # workload
