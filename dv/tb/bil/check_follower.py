@@ -137,12 +137,17 @@ def check_steering(checker, results, start, end):
 
 
 def bil_clock(checker, results, start, end):
-    """The activity counts the flops of wci_bil at the ungated clock, this is the rate of its own clock."""
+    """The activity counts wci_bil at the follower's own gate, which must open in every sample cycle."""
     edges = [(cycle, int(fields[UNIT_BIL])) for cycle, tag, fields in checker.events
              if tag == "EDGES" and start <= cycle <= end]
-    if results.expect("activity", len(edges) >= 2, "no clock edges of wci_bil in the window"):
-        results.figure("follower: wci_bil clock edges per 1000 cycles %.1f in the activity window" % (
-            1000.0 * (edges[-1][1] - edges[0][1]) / (edges[-1][0] - edges[0][0])))
+    if not results.expect("activity", len(edges) >= 2, "no clock edges of wci_bil in the window"):
+        return
+    counted = edges[-1][1] - edges[0][1]
+    samples = sum(1 for cycle in checker.samples if edges[0][0] <= cycle < edges[-1][0])
+    results.expect("activity", counted >= samples > 0, "wci_bil clocked %d times in %d sample periods" % (
+        counted, samples))
+    results.figure("follower: wci_bil clock edges per 1000 cycles %.1f in the activity window, %d edges in %d "
+                   "sample periods" % (1000.0 * counted / (edges[-1][0] - edges[0][0]), counted, samples))
 
 
 def check(folder):
