@@ -720,18 +720,41 @@ times the cycles of the window.
 
 The flop bits per instance are taken from Yosys (``proc`` and ``flatten``) and sorted by the clock that
 drives them: the ungated clock, a unit clock, or a gate inside the unit (register and table rows, active
-table copies, the FFT history rows). The monitor counts the edges of every unit clock, and the ungated
-clock has an edge in every cycle. The local gates are not probed. The window contains no host write and
-no commit, which the check confirms, so the rows behind a gate inside a unit see no edge, except the
-FFT history, which writes one 20-bit row per sample. A second figure counts every gated row at the edges
-of its parent clock, as an upper bound.
+table copies, the FFT history rows). The monitor counts the edges of every unit clock (``unit_clk`` of
+wci_top, from wci_pdm to wci_bil), and the ungated clock has an edge in every cycle. The local gates are
+not probed. The window contains no host write and no commit, which the check confirms, so the rows behind
+a gate inside a unit see no edge, except the FFT history, which writes one 20-bit row per sample. A second
+figure counts every gated row at the edges of its parent clock, as an upper bound.
+
+The flops of wci_bil are counted at the edges of its own gate, like those of the other units. When the
+program never writes the role word of the BIL block, the role stays off from reset and the check fails on
+any edge of wci_bil in the window.
 
 The workload is the speech mix at hop 16, with 8 of 22 channels selected and a pulse period of 35,556
 (900 pulses per second) under every strategy. The check fails when another period is committed and
 reports the pulses per second per selected channel that reached the link. ``test-top-activity``
 measures 80 ms in the suite. ``make activity-full`` measures the full 0.5 s outside ``make test``, on a
-binary of its own built without coverage. Its simulation of 32.6 million cycles takes about 15 minutes
-of CPU time, which is too long to run beside the other top-level simulations of ``make test``.
+binary of its own built without coverage. Its simulation of 32.6 million cycles took 472 s of CPU time in
+the run below, which is too long to run beside the other top-level simulations of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Enabled flop-cycles
+     - Gated rows at their parent clock
+     - Pulses per second per selected channel
+     - Make target
+   * - 80 ms
+     - 1.60 % of 25,449 flops
+     - 9.95 %
+     - 949
+     - ``test-top-activity``
+   * - 0.5 s
+     - 1.60 % of 25,449 flops
+     - 9.95 %
+     - 941
+     - ``activity-full``
 
 Gates-open runs
 ---------------
@@ -1191,7 +1214,8 @@ top-level checker, unchanged, with their bounds of 4,096 cycles and 8 %. The tes
 follower is not locked before the measured window, loses lock, has no coarse step before the window, or has
 a frame interval in the window without a fine correction.
 
-The follower gave the figures below, in the runs of the Suite schedule.
+The follower gave the figures below. The latency figures are from the runs of the Suite schedule, and
+the activity figures from later runs of ``make test-top-activity`` and ``make test-bil-activity``.
 
 .. list-table::
    :header-rows: 1
@@ -1206,13 +1230,14 @@ The follower gave the figures below, in the runs of the Suite schedule.
        2,399 or 2,400 cycles after their boundaries
      - ``test-bil-latency``
    * - Enabled flop-cycles over 80 ms (gated rows counted at their parent clock)
-     - 2.75 % (11.10 %)
-     - 2.75 % (11.10 %), with 265 of the 1,279 sample periods of the window corrected by a cycle
+     - 1.60 % (9.95 %)
+     - 1.62 % (9.97 %), with 265 of the 1,279 sample periods of the window corrected by a cycle
      - ``test-bil-activity``
 
-The activity check counts the flops of wci_bil at the ungated clock in both tests, because it takes unit
-clock edges only for wci_pdm to wci_link. The follower prints the rate of the wci_bil clock, which was 17.6
-edges per 1,000 cycles in the window.
+In both tests the activity check counts wci_bil at the edges of its own gate. In test-top-activity the role
+is off and wci_bil had no edge in the window. The clock of the follower's wci_bil must have at least one
+edge for every sample period of the window, because it runs in every ``tick.sample`` cycle. It had 17.6
+edges per 1,000 cycles in the window, about 70 per sample period.
 
 Limits
 ------
