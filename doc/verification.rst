@@ -734,8 +734,8 @@ The workload is the speech mix at hop 16, with 8 of 22 channels selected and a p
 (900 pulses per second) under every strategy. The check fails when another period is committed and
 reports the pulses per second per selected channel that reached the link. ``test-top-activity``
 measures 80 ms in the suite. ``make activity-full`` measures the full 0.5 s outside ``make test``, on a
-binary of its own built without coverage. Its simulation of 32.6 million cycles took 472 s of CPU time in
-the run below, which is too long to run beside the other top-level simulations of ``make test``.
+binary of its own built without coverage. Its simulation of 32.6 million cycles took 435 and 472 s of CPU
+time in two runs, which is too long to run beside the other top-level simulations of ``make test``.
 
 .. list-table::
    :header-rows: 1
