@@ -91,8 +91,8 @@ timed by `make synth` of the whole block.
 
 Release 1.0 with bilateral synchronization, the first feature after it. Every feature above is in the
 RTL, the small build with the sizes and options of its list item, every test passes, and every unit of
-both builds has a passing layout. The latency and activity targets are measured on a single processor,
-and not yet on a follower. The specification bounds the record timing of wci_stim over its legal
+both builds has a passing layout. The latency and activity targets are measured on a single processor
+and on a locked follower. The specification bounds the record timing of wci_stim over its legal
 settings, and the top-level tests measure the worst cases against those bounds. The known issues below
 are limits of the tests, of the measurements and of the sign-off runs. None of them is a missing feature,
 a loss or corruption of data, or a hang.
@@ -104,10 +104,11 @@ a loss or corruption of data, or a hang.
 | Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 79 of 79 passed in the last recorded `.ci/run` on a clean clone (13 unit tests, 47 top-level tests, 5 gates-open comparisons, 13 two-processor tests and the self-test of the bil model) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
-| Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400 | `test-top-latency`, `test-top-latency-all-channel` |
+| Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency` |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
-| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.47 % over 0.5 s (9.25 % with gated rows counted at their parent clock), measured on the RTL of release 1.0 and not rerun since | `activity-full` |
-| Enabled flop-cycles, same workload and basis over 80 ms | | 2.75 % of 25,449 flops (11.10 % with gated rows counted at their parent clock). The check takes unit clock edges only for wci_pdm to wci_link, so it counts the 294 flops of wci_bil in every cycle, although with the role off that unit gets no clock edge. On the RTL of release 1.0 it gave 1.47 % | `test-top-activity` |
+| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.60 % over 0.5 s (9.95 % with gated rows counted at their parent clock) | `activity-full` |
+| Enabled flop-cycles, same workload and basis over 80 ms | | 1.60 % of 25,449 flops (9.95 % with gated rows counted at their parent clock), wci_bil without a clock edge in the window | `test-top-activity` |
+| Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 % (9.97 %), with 265 of the 1,279 sample periods of the window corrected by a cycle | `test-bil-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.09 ns large, +3.95 ns small | `synth` |
@@ -118,7 +119,7 @@ a loss or corruption of data, or a hang.
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 22 of 22 cover points (wci_bil 99.7 % of lines and 92.6 % of branches) | `coverage` |
 | Mutants | 46 rows, 23 of them control, at most two waived | 41 killed, 2 waived as proven equivalent (m05, m29), 3 equivalent survivors (m32, m33, m44) listed as known issues | `mutants` |
-| Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections) | proved | 5 of 5 proved by k-induction | `formal` |
+| Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) | proved | 6 of 6 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
 | Early exit never changes a tree path: the bit-serial result equals a full-width compare | never broken | in every top-level test every vote equals the reference model's traversal, whose bit-serial compare is checked against the full-width compare. corner-threshold-equal has frames with every compare equal in all 12 bits on both signs | `test` (`test-top-corner-threshold-equal`) |
@@ -140,11 +141,10 @@ a loss or corruption of data, or a hang.
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
 | No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Washoe-CI interface specification, section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
 | Under the planted record-FIFO fault, stim-worst-frame passes and the implant model reports no rule break | The checker replaces every repeated record by one without a pulse, so no overlap reaches the link, and e2e-hop16 fails on the fault through the checker and the model comparison. The worst frame was not seen to pop the FIFO with two records queued (Mutation testing, section Planted fault) |
-| The full 0.5 s activity run is outside `make test` | It takes about 15 minutes of CPU time. The suite measures 80 ms of the same workload |
+| The full 0.5 s activity run is outside `make test` | It takes about 8 minutes of CPU time. The suite measures 80 ms of the same workload |
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
 | An image parity error is not provoked at the top level | The block computes parity on every host write, so only the depth bound raises the image-error interrupt in irq-image-error |
-| The activity check counts wci_bil at the ungated clock | It reads the unit clock enables of wci_pdm to wci_link only, so the figure is too high by the 294 flops of wci_bil, about 1.2 points |
 | The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
 | In the random-configuration tests the implant checks the looser of the old and the new rules (gap, spacing, widths and charge limits) from a commit until the first frame under the new values | The frames around a commit can carry either configuration. A frame that meets only the rules it was not made under is caught by the model comparison alone (Top-level verification, section Random configurations) |
@@ -157,14 +157,10 @@ a loss or corruption of data, or a hang.
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
-| Mutant m44 survives | It sets the count of slots without a steering message to 255 instead of 0 when the role changes. The unit is then unlocked with a zero integral and frequency word, so the holdover it enters early sets W to I = 0 and the loss check needs lock, and no output differs. The survivor is equivalent by this reasoning, not by a proof, and the two waivers allowed are taken |
 | The slot error during holdover shortly after lock comes close to the 32-cycle bound at large crystal offsets | At the reset gains the integral has learnt only part of the drift when messages stop soon after lock. At 80 ppm the holdover test gave 31.9 cycles, so it runs at 40 ppm (17.4 cycles). No test loses messages at 100 ppm |
 | The two 300 ms lock runs are outside `make test` | Each takes about 16 minutes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and `make bil-full` runs the worst case. lock-full-hop32 locked in 278 ms against 300 ms |
 | The two-processor bench compares no frame with the top-level reference model | Stimulation and the forward link under corrections are checked by both implant models, the pin-phase and timebase checks of the bench and the stim and sel unit tests with coarse steps, and the bil corrections against their bit-exact model |
-| The follower's latency and activity are not yet measured | The two-processor bench has no latency or activity check. Both units on the follower's path, the timebase and wci_stim, keep their per-step costs, and wci_bil adds 294 flops that are clocked in sample, slot and message cycles |
 | The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
-| No proof bounds the coarse step k at 62 | The stim and checker proofs assume k of at most 62 at a slot, and the timebase proof leaves the request free. wci_bil asks only for k below the hop, which its simulation assertion checks |
-| The cover task of the timebase proof starts from any state that meets the proved properties, not from reset | Each correction case is thousands of cycles from reset, so the covers show that the cases are consistent with the invariants, not that they are reached from reset |
-| The wci_bil unit scenarios run at the gain shifts 8 and 13 unless they set their own | The reset gains 6 and 12 run on the RTL only in the two-processor tests |
+| The cover tasks of the timebase and wci_bil proofs start from any state that meets the proved properties, not from reset | Each correction case is thousands of cycles from reset, and a steering message ends more than 3,000 cycles after reset, so the covers show that the cases are consistent with the invariants, not that they are reached from reset |
 
 What was not run for this release is listed in Washoe-CI implementation, section Not run.
