@@ -827,9 +827,9 @@ options, assertions and random initial state.
      - Sides a and b and the radio. The run ends when both programs have finished and fails on a watchdog
        of simulated time (``+max_ms``). The shared cycle count of the testbench package follows side a
    * - Side
-     - ``wci_tb_bil_side.sv``
-     - One wci_top with the PDM, TDM and APB models of the top-level testbench, an implant and an event log
-       writer on the ports of its wci_bil. The clock starts with the period given by the program, and the
+     - ``wci_tb.sv`` with ``SIDE`` set to a or b
+     - The processor module of the top-level testbench: one wci_top with its PDM, TDM and APB models, an
+       implant, a monitor and an event log writer on the ports of its wci_bil. The clock starts with the period given by the program, and the
        program waits for absolute times in ps. The high and low phases of ``pdm_clk_o``, ``tdm_bclk_o``
        and ``tdm_fsync_o`` are checked, and only the phase that contains c = 2001 may be one cycle longer
        or shorter
