@@ -219,7 +219,7 @@ Results
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The synthesis
 figures of the whole block and of ``wci_bil`` alone were taken in a copy of the repository at commit
-438290c, whose ``rtl/`` and ``syn/`` folders equal those of the current tree.
+df38669, whose ``rtl/`` and ``syn/`` folders equal those of the current tree.
 
 Large build
 -----------
@@ -231,7 +231,7 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 164,170
+     - 166,507
      - ``make synth``
    * - Area, standard cells
      - 2.82 mm²
@@ -246,10 +246,10 @@ Large build
      - 567
      - ``make synth``
    * - Worst setup slack, slow corner
-     - +3.092 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
+     - +3.474 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
      - ``make synth``
    * - Worst register-to-register slack, slow corner
-     - +3.872 ns (FFT buffer SRAM to the event flag of ``wci_fft``)
+     - +4.078 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
      - ``make synth``
    * - Total negative slack, slow corner
      - 0 ns
@@ -275,10 +275,10 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 164,087
+     - 163,216
      - ``make synth SYN_BUILD=small``
    * - Area, standard cells
-     - 3.13 mm²
+     - 3.11 mm²
      - ``make synth SYN_BUILD=small``
    * - Area, SRAM macros (2 x 256x48)
      - 0.14 mm²
@@ -293,7 +293,7 @@ Small build
      - +3.946 ns (``pdm_data_i`` to a CIC integrator)
      - ``make synth SYN_BUILD=small``
    * - Worst register-to-register slack, slow corner
-     - +4.194 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
+     - +4.078 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
      - ``make synth SYN_BUILD=small``
    * - Total negative slack, slow corner
      - 0 ns
@@ -322,11 +322,11 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_ctl``
      - 2,281
      - 1,974
-     - 168,317
+     - 168,680
    * - ``wci_pdm``
      - 2,613
      - 1,564
-     - 263,544
+     - 263,905
    * - ``wci_fe``
      - 809
      - 0
@@ -334,7 +334,7 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_fft``
      - 3,117
      - 2,560
-     - 449,523
+     - 439,968
    * - ``wci_env``
      - 3,464
      - 1,950
@@ -342,11 +342,11 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_feat``
      - 952
      - 0
-     - 199,205
+     - 193,782
    * - ``wci_tree``
      - 1,119
      - 0
-     - 795,009
+     - 795,617
    * - ``wci_arb``
      - 165
      - 0
@@ -362,7 +362,7 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_stim``
      - 2,650
      - 0
-     - 433,493
+     - 444,961
    * - ``wci_link``
      - 742
      - 0
@@ -370,7 +370,7 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_bil``
      - 294
      - 0
-     - 56,382
+     - 61,169
    * - top level (``wci_reset_sync``)
      - 3
      - 0
@@ -389,9 +389,12 @@ of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. The rows of ``wci
 ``wci_map``, ``wci_env``, ``wci_fft``, ``wci_feat``, ``wci_stim`` and ``wci_bil`` come from ``make synth
 SYN_TOP=wci_<unit>``, and the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel`` and ``wci_link``
 from ``syn/report.tcl`` run on the synthesis step of their layouts, which is the same flow step. The row
-of ``wci_bil`` was taken on the current RTL. The rows of ``wci_ctl``, ``wci_sel`` and ``wci_stim`` were
-taken before the timebase corrections, the zero-crossing stamps and the coarse step were added, and have
-not been renewed.
+of ``wci_bil`` was taken at df38669 on the current RTL, and ``make synth SYN_TOP=wci_bil`` wrote the same
+``1_2_yosys.v`` in both builds. The rows of ``wci_ctl``, ``wci_sel`` and ``wci_stim`` were taken before
+the timebase corrections, the zero-crossing stamps and the coarse step were added, and have not been
+renewed. The layouts of ``wci_ctl`` at 71efc4f did not run ``syn/report.tcl`` on their synthesis step.
+Its ``synth_stat.txt`` gives 7,430 cells and 2,281 flops in the large build and 7,411 cells and 2,281
+flops in the small build.
 
 The effective period of ``wci_stim`` is registered, because the path from ``strategy_i`` through the
 period select and the catch-up compare of every channel had only 0.154 ns of setup slack after global
@@ -399,8 +402,10 @@ routing in a layout of the unit alone. Before the register the worst input path 
 2.447 ns of slack, and it now runs from the pulse width in ``cfg_i`` through the pulse length to the
 earliest start of the scheduler. The record path made the unit larger. With a three-cycle step, a record
 FIFO and the checker after it, the unit alone had 29,284 cells before the coarse step, against 17,707 for
-the record path that computed one record at a time. In the synthesis of the whole block it now has 30,850
-cells, 8,981 of them buffers. It had 22,757 cells with 3,290 buffers before the coarse step and the wider
+the record path that computed one record at a time. In the synthesis of the whole block at df38669 it
+has 32,059 cells, 9,462 of them buffers, and at 438290c, with the same RTL of the unit, it had 30,850
+cells with 8,981 buffers. The counts of a unit therefore move by a few percent between syntheses of the
+whole block when other units change. It had 22,757 cells with 3,290 buffers before the coarse step and the wider
 due and time fields, and 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
 has 950 flops, against 952 under Flops per unit in the synthesis of the whole block.
 
@@ -499,12 +504,12 @@ has 950 flops, against 952 under Flops per unit in the synthesis of the whole bl
      - 9.260
      - 5.054
    * - ``wci_bil``
-     - 4,706
+     - 4,693
      - 294
-     - 9.010
-     - 4.888
-     - 9.504
-     - 5.163
+     - 8.649
+     - 4.407
+     - 9.564
+     - 5.299
 
 Layout
 ------
