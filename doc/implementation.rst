@@ -404,8 +404,8 @@ earliest start of the scheduler. The record path made the unit larger. With a th
 FIFO and the checker after it, the unit alone had 29,284 cells before the coarse step, against 17,707 for
 the record path that computed one record at a time. In the synthesis of the whole block at df38669 it
 has 32,059 cells, 9,462 of them buffers, and at 438290c, with the same RTL of the unit, it had 30,850
-cells with 8,981 buffers. The counts of a unit therefore move by a few percent between syntheses of the
-whole block when other units change. It had 22,757 cells with 3,290 buffers before the coarse step and the wider
+cells with 8,981 buffers. The counts of a unit can move by a few percent between syntheses of the whole
+block even when its own RTL is unchanged. It had 22,757 cells with 3,290 buffers before the coarse step and the wider
 due and time fields, and 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
 has 950 flops, against 952 under Flops per unit in the synthesis of the whole block.
 
