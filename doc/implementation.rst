@@ -522,14 +522,19 @@ Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=smal
 build) and checked with ``make pnr-report``. Every layout in the tables below uses ``syn/make_tracks.tcl``.
 They were made three at a time with two to four threads each, in several copies of the repository:
 
-* The layouts of ``wci_bil``, ``wci_ctl``, ``wci_sel`` and ``wci_stim`` ran with ``make
-  pnr-<build>-<unit> NUM_CORES=2`` in one copy, checked out at commit f853d93 for both ``wci_stim``
-  layouts, at b124603 for the large-build ``wci_sel`` and at 438290c for the others. The ``rtl/`` and
-  ``syn/`` folders at 438290c equal those of the current tree. At the two earlier commits they differ
-  from it only in one expression of ``wci_bil``, comments of the ``wci_ctl`` timebase, the reset gains
-  in the bil types and the list of kept units for the synthesis of the whole block. ``wci_stim`` and
-  ``wci_sel`` do not instantiate ``wci_bil`` or the timebase, and the reset gains are used only by
-  ``wci_ctl``, so their layouts stand for the current RTL.
+* The layouts of ``wci_ctl`` of both builds ran with ``make pnr-<build>-ctl NUM_CORES=2`` in a copy
+  checked out at commit 71efc4f, and the layout of ``wci_bil`` ran in the same way in a copy at df38669.
+  The ``rtl/`` and ``syn/`` folders at df38669 equal those of the current tree. At 71efc4f they differ
+  from it only in ``rtl/bil/wci_bil.sv``, which ``wci_ctl`` does not instantiate, so the ``wci_ctl``
+  layouts stand for the current RTL.
+* The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
+  copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
+  and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders
+  differ from the current tree only in ``wci_bil``, in ``wci_ctl`` and its timebase, in the strobe
+  synchronizer ``rtl/lib/wci_strobe_sync.sv`` and its entry in ``rtl/wci_common.f``, in the reset gains
+  of the bil types and in the list of kept units for the synthesis of the whole block. ``wci_stim`` and
+  ``wci_sel`` instantiate none of these modules, and the reset gains are used only by ``wci_ctl``, so
+  their layouts stand for the current RTL.
 * The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose ``rtl/``
   folder differs from the release only in the files of ``wci_stim`` (``rtl/stim``, its types in the
   package and its entries in ``rtl/wci_common.f``), which these units do not instantiate.
@@ -547,8 +552,9 @@ layout in the tables below was stopped or continued.
 
 ``make synth SYN_TOP=wci_fft SYN_BUILD=small`` on the RTL of the release writes the same netlist and
 constraints, byte for byte, as the synthesis step of the large-build layout of ``wci_fft``, so that
-layout serves the small build as well. The same holds for ``wci_bil`` on the current RTL, where
-``1_2_yosys.v`` and ``1_2_yosys.sdc`` of ``make synth SYN_TOP=wci_bil`` are equal in both builds.
+layout serves the small build as well. The same holds for ``wci_bil`` at df38669, where ``1_2_yosys.v``
+and ``1_2_yosys.sdc`` of ``make synth SYN_TOP=wci_bil`` are equal in both builds and equal to those of
+the synthesis step of its layout.
 
 Large build
 ~~~~~~~~~~~
@@ -635,10 +641,10 @@ Large build
      - +0.464 / +0.189
      - pass
    * - ``wci_bil``
-     - 4,735
-     - 194,362
-     - +2.583 / +5.349
-     - +0.352 / +0.144
+     - 4,698
+     - 193,728
+     - +2.548 / +5.224
+     - +0.286 / +0.151
      - pass
 
 Small build
@@ -690,10 +696,10 @@ Small build
      - +0.462 / +0.192
      - pass
    * - ``wci_ctl``
-     - 11,013
-     - 535,934
-     - +3.702 / +5.099
-     - +0.233 / +0.167
+     - 11,044
+     - 539,064
+     - +2.927 / +5.098
+     - +0.392 / +0.163
      - pass
    * - ``wci_feat``
      - 12,669
@@ -726,19 +732,19 @@ Small build
      - +0.478 / +0.196
      - pass
    * - ``wci_bil``
-     - 4,735
-     - 194,362
-     - +2.583 / +5.349
-     - +0.352 / +0.144
+     - 4,698
+     - 193,728
+     - +2.548 / +5.224
+     - +0.286 / +0.151
      - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_bil SYN_BUILD=small``)
 
-The small-build ``wci_ctl`` and ``wci_sel`` were routed while the machine ran a clean-clone CI run, the
-gate-level runs and other simulations beside them (a load average of 15 to 19 on eight cores), so their
-elapsed times are long. The router of the small-build ``wci_ctl`` went through four passes (13,264,
-5,285, 4,717, 245, 20, 0, then 519, 147, 103, 0, then 171, 32, 15, 0, then 13, 3, 3, 0), its detailed
-routing took 98 minutes and its whole flow 103 minutes. The small-build ``wci_sel`` converged in one pass
-(5,009, 1,849, 1,727, 58, 2, 2, 0), with 63 minutes of detailed routing and 69 minutes for the whole flow.
-Both ran with two threads.
+The small-build ``wci_ctl`` at 71efc4f ran beside the large-build ``wci_ctl``, the layout of ``wci_bil``,
+both syntheses of the whole block and the gate-level runs. Its router went through three passes (9,866,
+4,095, 3,676, 70, 0, then 717, 127, 108, 6, 0, then 85, 14, 20, 0), its detailed routing took 62 minutes
+and its whole flow 69 minutes. The small-build ``wci_sel`` was routed while the machine ran a clean-clone
+CI run, the gate-level runs and other simulations beside it (a load average of 15 to 19 on eight cores),
+so its elapsed times are long. It converged in one pass (5,009, 1,849, 1,727, 58, 2, 2, 0), with 63
+minutes of detailed routing and 69 minutes for the whole flow. Both ran with two threads.
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
 slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
@@ -754,8 +760,11 @@ slack +0.566 / +4.592 ns, hold slack +0.447 / +0.173 ns) and no longer counts.
 Both ``wci_stim`` layouts were made again after the coarse step and the wider due and time fields were
 added, and ``wci_ctl`` and ``wci_sel`` after the timebase corrections and the zero-crossing stamps. These
 runs used two threads each, three at a time. Detailed routing of ``wci_stim`` took 136 minutes in the large
-build and 60 minutes in the small build. The router reported these violations after each iteration, with a
-further pass after each antenna repair:
+build and 60 minutes in the small build. ``wci_ctl`` of both builds was made once more at 71efc4f, after
+the strobe synchronizers of its pins were taken from one module, and ``wci_bil`` at df38669, after its
+reset values were written once per state block. These three layouts also ran at the same time with two
+threads each. The router reported these violations after each iteration, with a further pass after each
+antenna repair:
 
 .. list-table::
    :header-rows: 1
@@ -776,8 +785,8 @@ further pass after each antenna repair:
      - 5,216, 1,885, 1,763, 34, 1, 1, 0
      - none
    * - ``wci_bil`` (large)
-     - 2,136, 932, 799, 37, 0
-     - 4, 4, 0
+     - 2,101, 870, 847, 22, 9, 9, 2, 2, 2, 2, 2, 2, 0
+     - none
    * - ``wci_env`` (small)
      - 9,839, 3,637, 3,000, 52, 2, 1, 1, 0
      - 272, 21, 27, 0
@@ -795,7 +804,8 @@ minutes with four threads, beside the small-build ``wci_map`` and later two layo
 and a test run, and its whole flow 101 minutes. The large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
 ``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` were first laid out with the
 platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release. The
-large-build ``wci_ctl`` and ``wci_sel`` were then made a third time on the current RTL.
+large-build ``wci_sel`` was then made a third time at b124603, and the large-build ``wci_ctl`` a third
+time at 438290c and a fourth time at 71efc4f.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
 units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
@@ -1043,9 +1053,9 @@ layouts at a time with two to four threads each.
      - 21 min
      - 27 min
    * - ``wci_bil`` (large)
-     - 4,735
-     - 12 min
-     - 14 min
+     - 4,698
+     - 22 min
+     - 27 min
    * - ``wci_stim`` (small)
      - 19,773
      - 60 min
