@@ -593,10 +593,10 @@ Large build
      - +0.358 / +0.190
      - pass
    * - ``wci_ctl``
-     - 11,016
-     - 535,443
-     - +2.826 / +5.074
-     - +0.195 / +0.156
+     - 11,073
+     - 535,905
+     - +3.537 / +5.101
+     - +0.271 / +0.186
      - pass
    * - ``wci_fe``
      - 11,934
@@ -779,8 +779,8 @@ antenna repair:
      - 12,772, 7,994, 7,024, 197, 0
      - 322, 78, 82, 0
    * - ``wci_ctl`` (large)
-     - 11,832, 4,218, 4,143, 143, 2, 2, 0
-     - 607, 82, 54, 1, 0, then 15, 0
+     - 10,498, 4,108, 3,593, 138, 7, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0
+     - 1,287, 213, 143, 6, 0, then 187, 15, 14, 0, then 9, 3, 2, 0
    * - ``wci_sel`` (large)
      - 5,216, 1,885, 1,763, 34, 1, 1, 0
      - none
@@ -1033,9 +1033,13 @@ layouts at a time with two to four threads each.
      - 3 min
      - 4 min
    * - ``wci_ctl`` (large)
-     - 11,016
-     - 39 min
-     - 43 min
+     - 11,073
+     - 73 min
+     - 80 min
+   * - ``wci_ctl`` (small)
+     - 11,044
+     - 62 min
+     - 69 min
    * - ``wci_fe`` (large)
      - 11,934
      - 15 min
@@ -1089,10 +1093,10 @@ taken from the router logs of the layouts in the tables above.
      - 12,772
      - 15.1
    * - ``wci_ctl`` (large)
-     - 11,016
-     - 759
-     - 11,832
-     - 15.6
+     - 11,073
+     - 742
+     - 10,498
+     - 14.2
    * - ``wci_sel`` (large)
      - 12,749
      - 429
