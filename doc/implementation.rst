@@ -1205,10 +1205,13 @@ electrode from the first change on, and the implant model rejected the records t
 replayed bits reach its check. Building the gate-level testbench takes 15 to 20 minutes and each run 2
 to 5 minutes on a loaded machine.
 
-After the effective period of ``wci_stim`` was registered, e2e-hop16 of the large build and e2e-small of
-the small build were run again, on netlists from ``make synth`` of the current RTL, and both passed with
-the figures of the table, and so did telemetry in both builds. The reset check below was repeated on the netlists of the current RTL in both
-builds, with the same results.
+The netlists of ``make synth`` at df38669, whose ``rtl/`` folder equals that of the current tree, were
+checked with e2e-hop16 and telemetry in the large build and with e2e-small in the small build, and all
+three passed with the figures of the table. The large-build telemetry run replayed the three fault changes
+of its RTL run, two of them with a fault set. The reset check below was repeated on the same netlists in
+both builds, with the same results. The small-build telemetry row was taken on a netlist of the RTL after
+the effective period of ``wci_stim`` was registered and before bilateral synchronization, and has not
+been renewed.
 
 .. list-table::
    :header-rows: 1
