@@ -1258,7 +1258,7 @@ The window of 16,000 cycles holds the first four microphone sample periods, so t
 decisions and the sleep state that follows them are checked as well. The half-band and pre-emphasis lines
 and the beamformer's previous samples are reset, so no unknown value reaches them from the decimators.
 
-Both builds pass. Every read completed with no wait state.
+Both builds pass on the netlists of ``make synth`` at df38669. Every read completed with no wait state.
 
 .. list-table::
    :header-rows: 1
@@ -1290,3 +1290,6 @@ The following steps were not run:
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
   use the synthesized netlist with zero-delay cell models.
 * KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.
+* ``syn/report.tcl`` on the synthesis step of the layouts of ``wci_ctl``, ``wci_sel`` and ``wci_stim``
+  on the current RTL, and ``make synth SYN_TOP=wci_<unit>`` for these units. Their rows under Units alone
+  are older than the RTL (Units alone).
