@@ -392,9 +392,9 @@ from ``syn/report.tcl`` run on the synthesis step of their layouts, which is the
 of ``wci_bil`` was taken at df38669 on the current RTL, and ``make synth SYN_TOP=wci_bil`` wrote the same
 ``1_2_yosys.v`` in both builds. The rows of ``wci_ctl``, ``wci_sel`` and ``wci_stim`` were taken before
 the timebase corrections, the zero-crossing stamps and the coarse step were added, and have not been
-renewed. The layouts of ``wci_ctl`` at 71efc4f did not run ``syn/report.tcl`` on their synthesis step.
-Its ``synth_stat.txt`` gives 7,430 cells and 2,281 flops in the large build and 7,411 cells and 2,281
-flops in the small build.
+renewed. The layouts of ``wci_ctl`` at 71efc4f did not run ``syn/report.tcl`` on their synthesis step,
+whose ``synth_stat.txt`` gives 7,430 cells in the large build and 7,411 cells in the small build, each
+with 2,281 flops.
 
 The effective period of ``wci_stim`` is registered, because the path from ``strategy_i`` through the
 period select and the catch-up compare of every channel had only 0.154 ns of setup slack after global
@@ -405,9 +405,9 @@ FIFO and the checker after it, the unit alone had 29,284 cells before the coarse
 the record path that computed one record at a time. In the synthesis of the whole block at df38669 it
 has 32,059 cells, 9,462 of them buffers, and at 438290c, with the same RTL of the unit, it had 30,850
 cells with 8,981 buffers. The counts of a unit can move by a few percent between syntheses of the whole
-block even when its own RTL is unchanged. It had 22,757 cells with 3,290 buffers before the coarse step and the wider
-due and time fields, and 29,583 cells with 8,696 buffers before the period was registered. Alone, ``wci_feat``
-has 950 flops, against 952 under Flops per unit in the synthesis of the whole block.
+block even when its own RTL is unchanged. It had 22,757 cells with 3,290 buffers before the coarse step
+and the wider due and time fields, and 29,583 cells with 8,696 buffers before the period was registered.
+Alone, ``wci_feat`` has 950 flops, against 952 under Flops per unit in the synthesis of the whole block.
 
 .. list-table::
    :header-rows: 1
