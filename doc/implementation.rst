@@ -1185,7 +1185,8 @@ e2e-hop16 and e2e-small set no electrode fault. In telemetry (Top-level verifica
 electrode 5 answers as open and electrode 9 as shorted until both are given a normal impedance, and the
 test uses none of the commands above. It belongs to the large build in ``make test``. The program that
 ``gen_top.py`` writes for the small build is not in the suite, so its RTL reference run was checked by
-hand with ``check_top.py``.
+hand with ``check_top.py``, on the RTL before bilateral synchronization. That check was not repeated on
+the RTL reference of the run at df38669.
 
 Both runs start with every register and memory at zero (``+verilator+rand+reset+0``), so the datapath
 registers that are not reset start equal in both. Before the half-band and pre-emphasis lines and the
@@ -1206,12 +1207,10 @@ replayed bits reach its check. Building the gate-level testbench takes 15 to 20 
 to 5 minutes on a loaded machine.
 
 The netlists of ``make synth`` at df38669, whose ``rtl/`` folder equals that of the current tree, were
-checked with e2e-hop16 and telemetry in the large build and with e2e-small in the small build, and all
-three passed with the figures of the table. The large-build telemetry run replayed the three fault changes
-of its RTL run, two of them with a fault set. The reset check below was repeated on the same netlists in
-both builds, with the same results. The small-build telemetry row was taken on a netlist of the RTL after
-the effective period of ``wci_stim`` was registered and before bilateral synchronization, and has not
-been renewed.
+checked with e2e-hop16 in the large build, e2e-small in the small build and telemetry in both, and every
+run passed with the figures of the table. Both telemetry runs replayed the three fault changes of their
+RTL runs, two of them with a fault set. The reset check below was repeated on the same netlists in both
+builds, with the same results.
 
 .. list-table::
    :header-rows: 1
