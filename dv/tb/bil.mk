@@ -16,6 +16,7 @@ BIL_LIST := \
 	hold-offset0:large:40 \
 	hold-offset:small:40 \
 	holdover:large:45 \
+	holdover-100ppm:large:40 \
 	bit-errors:large:40 \
 	hop-one-side:large:45 \
 	role-conflict:large:30 \

@@ -361,6 +361,14 @@ def t_holdover(test):
     test.loss(15.0, 20.0)
 
 
+def t_holdover_early_loss(test):
+    # The first corrections of the error lengthen the follower's periods while its slow crystal needs them
+    # shortened, so it locks after about 3.5 ms with little of the drift in its integral. The loss starts
+    # two slots after the lock.
+    t_hold(test, 6)
+    test.loss(5.0, 10.0)
+
+
 def t_bit_errors(test):
     t_hold(test, -9)
     test.bit_errors(test.follower, 12.0, 13.6)
@@ -466,6 +474,7 @@ TESTS = {
     "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
     "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 22.0, 14.0, 0, {}),
     "bil-holdover": (t_holdover, "large", 77, 8, "a", 40.0, 0, 28.0, 8.0, 0, {}),
+    "bil-holdover-100ppm": (t_holdover_early_loss, "large", 86, 8, "a", 100.0, 0, 22.0, 4.0, 0, {}),
     "bil-bit-errors": (t_bit_errors, "large", 78, 8, "b", -50.0, -20, 22.0, 8.0, 0, {}),
     "bil-hop-one-side": (t_hop_one_side, "large", 79, 8, "a", 30.0, 0, 26.0, 8.0, 0, {"loss_count": 8}),
     "bil-role-conflict": (t_role_conflict, "large", 80, 8, "a", 20.0, 0, 14.0, 0, 0, {}),
