@@ -90,12 +90,16 @@ timed by `make synth` of the whole block.
 ## Status
 
 Release 1.0 with bilateral synchronization, the first feature after it. Every feature above is in the
-RTL, the small build with the sizes and options of its list item, every test passes, and every unit of
-both builds has a passing layout. The latency and activity targets are measured on a single processor
+RTL, the small build with the sizes and options of its list item, every test passes but the one listed
+below as a missed target, and every unit of both builds has a passing layout. The latency and activity targets are measured on a single processor
 and on a locked follower. The specification bounds the record timing of wci_stim over its legal
-settings, and the top-level tests measure the worst cases against those bounds. The known issues below
-are limits of the tests, of the measurements and of the sign-off runs. None of them is a missing feature,
-a loss or corruption of data, or a hang.
+settings, and the top-level tests measure the worst cases against those bounds.
+
+One target is missed. When messages are lost shortly after the follower has locked, at a crystal offset of
+80 ppm or more, its slots drift past the 32 cycles allowed once locked (46.1 cycles in holdover-100ppm,
+which fails and is listed in `dv/known_failures.txt`). The other known issues below are limits of the
+tests, of the measurements and of the sign-off runs. None of them is a missing feature, a loss or
+corruption of data, or a hang.
 
 ## Measured results
 
@@ -127,7 +131,7 @@ a loss or corruption of data, or a hang.
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
 | Forward link bits on the 2 Mb/s grid (32 cycles a bit, or 31 or 33 for the one bit of a sample with a fine correction), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests and of both sides of the two-processor tests | `test` |
 | Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 212 ms at hop 4 and 278 ms at hop 32 on the RTL. The model against an independent simulation gives 212 and 46 ms at hop 4 (slowest and widest initial phase) and 178 and 172 ms at hop 32 | `bil-full`, `test-bil-model` |
-| Follower slots once locked, against the leader's slots plus the offset | within 32 cycles | at most 17.4 cycles over the 12 two-processor tests that lock (holdover at 40 ppm), and at most 25.7 cycles in the model's self-test | `test` (`test-bil-*`), `test-bil-model` |
+| Follower slots once locked, against the leader's slots plus the offset | within 32 cycles | missed: 46.1 cycles in holdover-100ppm, a ten-slot message loss two slots after lock at 100 ppm. At most 17.4 cycles over the other 12 two-processor tests that lock (holdover at 40 ppm), and at most 25.7 cycles in the model's self-test | `test-bil-holdover-100ppm`, `test` (`test-bil-*`), `test-bil-model` |
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,769 s (46 minutes) with a load average of 15 to 19 on the 8 cores, beside three layouts, the gate-level runs and other simulations. That run passed every step but the last, where mutant m30 could not be placed after its line moved. With the row's line set, `make mutants` was run again alone in the same clone. No run on an idle machine was made for this feature | `.ci/run` |
@@ -157,7 +161,7 @@ a loss or corruption of data, or a hang.
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
-| The slot error during holdover shortly after lock comes close to the 32-cycle bound at large crystal offsets | At the reset gains the integral has learnt only part of the drift when messages stop soon after lock. At 80 ppm the holdover test gave 31.9 cycles, so it runs at 40 ppm (17.4 cycles). No test loses messages at 100 ppm |
+| holdover-100ppm fails: the slot error during a holdover shortly after lock exceeds the 32-cycle bound at large crystal offsets | At the reset settings the follower locks while its integral holds a few per cent of the drift, and in holdover the frequency word becomes the integral, so most of the drift is no longer corrected. With a ten-slot loss two slots after lock the error reached 46.1 cycles at 100 ppm, and the bit-exact model gives 38.6 cycles at 80 ppm. The loss must start about 18 ms after lock for the error to stay within 32 cycles at hop 8. The holdover test of the suite runs at 40 ppm (17.4 cycles). In the model, ki_shift 10 with lock_count 24 keeps such a holdover within 20.1 cycles at hop 8, but slows the suite's locks; a rule in which holdover keeps the frequency word is not yet evaluated |
 | The two 300 ms lock runs are outside `make test` | Each takes about 16 minutes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and `make bil-full` runs the worst case. lock-full-hop32 locked in 278 ms against 300 ms |
 | The two-processor bench compares no frame with the top-level reference model | Stimulation and the forward link under corrections are checked by both implant models, the pin-phase and timebase checks of the bench and the stim and sel unit tests with coarse steps, and the bil corrections against their bit-exact model |
 | The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
