@@ -115,11 +115,11 @@ corruption of data, or a hang.
 | Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 % (9.97 %), with 265 of the 1,279 sample periods of the window corrected by a cycle | `test-bil-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
-| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.09 ns large, +3.95 ns small | `synth` |
-| Cells, flops and area, large build | | 164,170 cells, 25,800 flops, 2.82 mm2 plus 0.78 mm2 of SRAM | `synth` |
-| Cells and flops, small build | | 164,087 cells, 33,228 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 13 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.144 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_bil, wci_ctl, wci_stim and wci_sel are on the RTL with bilateral synchronization, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles) and e2e-small (small, 4,737,808 cycles) pass on the netlists of the current RTL. telemetry, which passed in both builds on the netlists of release 1.0, was not run on them | `gl-test`, `gl-test GL_BUILD=small` |
+| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.47 ns large, +3.95 ns small | `synth` |
+| Cells, flops and area, large build | | 166,507 cells, 25,800 flops, 2.82 mm2 plus 0.78 mm2 of SRAM | `synth` |
+| Cells and flops, small build | | 163,216 cells, 33,228 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 13 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.151 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_bil and wci_ctl are on the current RTL, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles), e2e-small (small, 4,737,808 cycles) and telemetry (both builds) pass on the netlists of the current RTL | `gl-test`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 22 of 22 cover points (wci_bil 99.7 % of lines and 92.6 % of branches) | `coverage` |
 | Mutants | 46 rows, 23 of them control, at most two waived | 41 killed, 2 waived as proven equivalent (m05, m29), 3 equivalent survivors (m32, m33, m44) listed as known issues | `mutants` |
