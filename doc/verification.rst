@@ -1275,6 +1275,11 @@ top-level model is used by no test (see Unit tests).
 ``check_bench.py`` accepts a coarse request logged in the boundary cycle itself at either of the two slots
 that follow it.
 
+Both benches place the same processor module (``wci_tb.sv``). When the two-processor bench moved to it from
+a module of its own, every log of lock-hop4, reset-leader and sleep-one-side stayed byte for byte the same,
+but 69 coverage points of the RTL changed their counts by up to 366 in about 28 million, none of them
+between hit and missed. The cause was not found.
+
 The two-processor bench simulates at about a fifth of the speed of the top-level testbench, because Verilator
 evaluates the combinational logic of both processors at every edge of either clock. bil-latency and
 bil-activity therefore take several times the CPU time of test-top-latency and test-top-activity (see Suite
