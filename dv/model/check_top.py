@@ -418,6 +418,14 @@ class Checker:
         """Cycle in which the first bit of the first record of the frame sent at a slot goes out."""
         return slot + 1 + 32 * 31
 
+    def ticks_before(self, cycle):
+        """Link ticks from the reset release up to the cycle, which the hold-off counts."""
+        return (cycle - self.release) // 32 if self.release is not None else 0
+
+    def coarse_at(self, slot):
+        """Coarse step in samples that the slot ends."""
+        return 0
+
     # main replay
     def run(self):
         merged = []
@@ -970,7 +978,7 @@ class Checker:
         stim = self.config.cfg("stim")
         strategy = getattr(self, "current_strategy", (0, 0, 0, 256))
         period = (stim["period"] >> (16 * (strategy[0] % 8))) & 0xFFFF
-        n_ticks = (cycle - self.release) // 32 if self.release is not None else 0
+        n_ticks = self.ticks_before(cycle)
         if self.stim.pending_violations:
             r.fail("stim", "%d violations of the frame before the slot at %d never raised violation_event" % (
                 self.stim.pending_violations, cycle))
@@ -981,7 +989,7 @@ class Checker:
         # already acted.
         clear = min((c - (cycle + 1) for c in self.lockout_clears if c >= cycle), default=None)
         records = self.stim.slot(window, take, drop and slot_frame, frame_id, stim, period, n_ticks,
-                                 self.config.limit_active, stim["ramp_frames"], clear)
+                                 self.config.limit_active, stim["ramp_frames"], clear, self.coarse_at(cycle))
         if records is not None:
             due = {entry[0]: entry[3] for entry in self.stim.selection.values() if entry[2]}
             for record in records:

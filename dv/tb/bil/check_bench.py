@@ -256,18 +256,13 @@ CASES = {
 }
 
 
-def case_workload(test, logs, folder):
+def sides(folder):
+    """Frames of both sides against the top-level reference model, each on its own timebase."""
     import check_follower
 
-    if not check_follower.check(folder):
-        raise Failed("the follower fails its single-processor checks")
-
-
-# cases that need the side's own logs from the test folder
-FOLDER_CASES = {
-    "bil-latency": case_workload,
-    "bil-activity": case_workload,
-}
+    failed = [side for side in ("a", "b") if not check_follower.check(folder, side)]
+    if failed:
+        raise Failed("side %s fails the checks of the reference model" % " and ".join(failed))
 
 
 def main():
@@ -285,8 +280,7 @@ def main():
             timebase(side, logs[side])
         if test["name"] in CASES:
             CASES[test["name"]](test, logs)
-        if test["name"] in FOLDER_CASES:
-            FOLDER_CASES[test["name"]](test, logs, folder)
+        sides(folder)
     except Failed as failure:
         print("FAIL bench %s: %s" % (os.path.basename(folder.rstrip("/")), failure))
         sys.exit(1)

@@ -93,6 +93,8 @@ class Program(gen_top.Test):
         self.side = side
         self.blocks["bil"] = BilBlock(test.build)
         self.shadow["bil"] = self.blocks["bil"].reset
+        self.monitor_dir = os.path.join(test.folder, side.name)
+        os.makedirs(self.monitor_dir, exist_ok=True)
 
     def wait_until(self, at_ps):
         self.cmd("wait_until %d" % int(round(at_ps)))
@@ -124,6 +126,10 @@ class Program(gen_top.Test):
         self.cmd("finish")
         with open(os.path.join(self.out_dir, "%s.program.txt" % self.side.name), "w") as handle:
             handle.write("\n".join(self.lines) + "\n")
+        # the frames of the side are compared in every test, the decimators only in a workload
+        self.setup["checks"] = []
+        with open(os.path.join(self.monitor_dir, "setup.json"), "w") as handle:
+            json.dump(self.setup, handle)
 
 
 class WorkloadProgram(Program):
@@ -256,6 +262,7 @@ class BilTest:
         side = self.sides[side_name]
         program = Program(self, side)
         program.cmd("clock %.3f" % side.period)
+        program.cmd("monitor %s" % program.monitor_dir)
         program.audio(scene)
         program.cmd("release %d" % int(round(side.release_ps)))
         program.configure(self.hop, self.bil(side_name), self.sleep_samples)
