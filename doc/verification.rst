@@ -822,12 +822,14 @@ options, assertions and random initial state.
        link ticks of its side. Both testbenches send the back-telemetry answers from the sender inside it
    * - Monitor
      - ``dv/tb/wci_tb_monitor.sv``
-     - The monitor of the top-level testbench. A side whose program starts with ``monitor <folder>`` writes
-       ``monitor.log`` and ``apb.log`` to that folder in the cycles of its own clock
+     - The monitor of the top-level testbench. The program of every side starts with ``monitor <folder>``,
+       so each side writes ``monitor.log`` and ``apb.log`` to the folder ``a`` or ``b`` of the test in the
+       cycles of its own clock
    * - Bench check
      - ``check_bench.py``
      - The simulation passed with no assertion and no testbench error, the timebase of both sides is
-       consistent with their corrections, and the case of the test was reached
+       consistent with their corrections, the case of the test was reached, and the frames of both sides
+       match the top-level reference model (``check_follower.py``, see Frame comparison)
 
 The radio is half-duplex. A message is carried only while its receiver has not been sending since the
 message began. A message that finds the receiver sending at its first bit is dropped whole. A message during
@@ -1038,9 +1040,10 @@ Tests
 ``make test-bil-<name>`` generates the test, runs the simulation, and then runs ``check_bench.py`` and
 ``check_bil.py --pair``, and it fails when either check fails. A test passes only when the simulation
 finished with no assertion or testbench error, which includes the implant rules and pin phases of both sides
-and the radio checks, the bench check passed, and the model replayed both logs without a mismatch and met
-the expectations of ``test.json``. The 15 tests of ``dv/tb/bil.mk`` below run in ``make test``, on a binary
-with coverage whose data are merged with those of the other tests. ``make bil-full`` runs the two lock tests
+and the radio checks, the bench check passed, which includes the frame comparison of both sides, and the
+model of wci_bil replayed both logs without a mismatch and met the expectations of ``test.json``. The 15
+tests of ``dv/tb/bil.mk`` below run in ``make test``, on a binary with coverage whose data are merged with
+those of the other tests. ``make bil-full`` runs the two lock tests
 of 300 ms on a binary without coverage, outside ``make test``.
 
 Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
@@ -1161,6 +1164,67 @@ dropped one message of side a whole and cut one of side b after 5 bits, which si
      - 7.1
      - 17
 
+Frame comparison
+----------------
+
+Both sides of every two-processor test are replayed with the checker of the top-level tests
+(``dv/model/check_top.py``), each on its own timebase. The generator writes a ``setup.json`` for each side
+to the folder of its monitor, and ``check_bench.py`` runs ``check_follower.py`` on side a and side b after
+the bench checks. As in the top-level tests, every stage from the FFT to the pulse records on the handoff to
+wci_link is compared with the model, and so are the slot decisions (take, drop or keepalive) and, for every
+frame that the implant decodes, its type, sequence number, restart flag, hop field, telemetry field and
+records. The frames are also decoded a second time from their raw bits.
+
+The model takes the timebase of a side from the bil log of that side, which the logger writes from
+``tick`` and ``timebase`` on the ungated clock. The log gives the cycle of every ``tick.sample`` and the
+coarse step k in every slot cycle, so every fine correction and coarse step is known without reading an
+output that is compared. Where a rule of the top-level checker assumes the nominal timebase, the side
+checker replaces it with the rule of the interface specification for a steered timebase:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Top-level checker
+     - Side of a two-processor test
+   * - Next boundary
+     - 4,000 x hop cycles after the boundary
+     - c = 512 of the sample period hop + k sample periods later, with k of the slot that ends the
+       interval (Timebase, section Corrections)
+   * - Slot
+     - 2,400 cycles after its boundary
+     - The next slot of the monitor log, which must lie 2,400 cycles after the boundary, or 2,399 or 2,401
+       when the sample period of the boundary is shortened or lengthened
+   * - Ticks of the hold-off
+     - Cycles since the release divided by 32
+     - 125 for every sample period since the release, plus the ticks before the slot in its own period
+   * - Epoch step of wci_stim
+     - The window P
+     - 125 x (hop + k) ticks at the slot that ends a coarse step, which moves the due times, the previous
+       pulse of the scheduler and that of the checker (Pulse scheduling, section Windows and timers)
+   * - Zero-crossing offsets
+     - First crossing of the hop
+     - First crossing among the first hop samples of the hop, so a crossing in the last k samples of a
+       lengthened hop is dropped (Channel selection, section Zero-crossing timing)
+   * - Frames of the implant
+     - Keyed by the cycle in which they start
+     - Keyed by the start cycle of their ``cycles`` line, with the first record bit from the same line
+   * - Frame cut by a reset
+     - Checked on the port trace
+     - The implant's record of the cut frame, whose bits must begin with the header of the model and whose
+       tick time must lie between those of the frames before and after it
+   * - Accessory samples
+     - Compared
+     - Not compared, because the check counts sample periods of 4,000 cycles
+
+Without a correction every rule of the right column gives the value of the middle one, so the leader and a
+unit with the role off are checked by the same code. A side fails when no frame or keepalive is compared. A
+side whose scene is not silent from start to end must have an analysis frame, at least one checked record
+of every stage and a pulse record on the link, and a side that sleeps throughout (the leader of bil-latency
+and bil-activity) must have no analysis frame. No two-processor test enables telemetry, so the model expects
+a telemetry field of 0 in every frame, and the side fails on any answer of the implant. A frame that the
+implant drops at a reset must be one that the model expects cut.
+
 Follower workloads
 ------------------
 
@@ -1171,25 +1235,11 @@ commit first, and the program of the single-processor test then commits again at
 generator writes that program's stimulus and ``setup.json`` to the folder ``b`` of the test, where the
 monitor writes its logs.
 
-``check_bench.py`` runs ``check_follower.py`` for both tests. It runs the checker of the top-level tests
-(``dv/model/check_top.py``) on the follower's logs, with the timebase of the follower in place of the
-nominal one:
-
-* The next boundary lies at c = 512 of the sample period that comes hop + k sample periods later, with the
-  sample periods and the coarse step k of the closing slot from the bil log.
-* The slot of a boundary is the next slot of the monitor log, and it must lie 2,400 cycles after the
-  boundary, or 2,399 or 2,401 when the sample period of the boundary is shortened or lengthened.
-* The frames are taken from the implant log with the cycle of their start, and the first record bit from
-  its ``cycles`` line.
-
-The decimators and every stage from the FFT to the mapped records are compared with the model as in the
-top-level tests. The scheduler and link models keep the nominal timebase and have no coarse step, so the
-pulse records and slot decisions of the follower are not compared, and the accessory check, which counts
-sample periods of 4,000 cycles, is not run. The implant rules check every frame of the follower on its tick
-grid. The latency and activity are then measured with ``check_latency`` and ``check_activity`` of the
-top-level checker, unchanged, with their bounds of 4,096 cycles and 8 %. The test also fails when the
-follower is not locked before the measured window, loses lock, has no coarse step before the window, or has
-a frame interval in the window without a fine correction.
+The follower of both tests is compared with the model as described under Frame comparison, and its
+decimators as well. The latency and activity are then measured with ``check_latency`` and
+``check_activity`` of the top-level checker, unchanged, with their bounds of 4,096 cycles and 8 %. The test
+also fails when the follower is not locked before the measured window, loses lock, has no coarse step before
+the window, or has a frame interval in the window without a fine correction.
 
 The follower gave the figures below, in the runs of the Suite schedule.
 
@@ -1237,10 +1287,10 @@ messages stop. The unit scenarios commit shifts of 8 and 13 unless they set thei
 The simulation of ``test-bil-model`` is independent of the model in its code but not in its reading of the
 specification, because the two were written together. A misreading that both share would not show.
 
-The bench runs the top-level reference model only on the follower of bil-latency and bil-activity, and
-there without the scheduler and link models. The forward link and the stimulation under corrections are
-checked in the two-processor tests only by the implant rules and the pin phases, and the coarse step of the
-top-level model is used by no test (see Unit tests).
+No two-processor test enables the zero-crossing filters or telemetry, and no frame was cut by a reset in
+the runs of the Frame comparison. The dropped crossings of a lengthened hop and the check of a cut frame are
+therefore in the side checker but not reached. The telemetry model counts its time-outs in cycles of 32, not
+in the ticks of a steered side, which matters only once a test enables telemetry.
 
 ``check_bench.py`` accepts a coarse request logged in the boundary cycle itself at either of the two slots
 that follow it.
