@@ -1225,6 +1225,112 @@ and bil-activity) must have no analysis frame. No two-processor test enables tel
 a telemetry field of 0 in every frame, and the side fails on any answer of the implant. A frame that the
 implant drops at a reset must be one that the model expects cut.
 
+Every one of the 17 two-processor tests passed with the comparison of both sides, run one or two at a time
+with ``make JOBS=2 test-bil-<name>``, the two tests of ``make bil-full`` included. The table gives the
+stimulation frames and records compared on each side. Keepalives were compared where a side sleeps, 9 and 11
+on the leader of latency and activity and 2 on the follower of sleep-one-side. A slot that ends a coarse
+step was replayed on the follower of lock-hop4, lock-hop32, hop-both-coarse, reset-follower, latency,
+activity and both full tests. No drop occurred. The CPU time is the user and system time of
+``check_bench.py`` on the logs of the same run, measured with ``/usr/bin/time``, without the comparison (the
+bench check before it was added, with the follower check of the two workloads) and with it. The monitor
+logs of both sides added 6 s to the 136 s of CPU time of the hop-one-side simulation, measured with both
+runs side by side on the same binary.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulation frames (records), side a
+     - Stimulation frames (records), side b
+     - Check CPU time without the comparison (s)
+     - Check CPU time with it (s)
+   * - lock-hop4
+     - 90 (157)
+     - 89 (158)
+     - 0.15
+     - 1.75
+   * - lock-hop32
+     - 22 (317)
+     - 21 (317)
+     - 0.13
+     - 0.99
+   * - hold-offset0
+     - 41 (138)
+     - 40 (146)
+     - 0.14
+     - 1.09
+   * - hold-offset
+     - 21 (148)
+     - 20 (147)
+     - 0.14
+     - 0.92
+   * - holdover
+     - 53 (190)
+     - 52 (188)
+     - 0.14
+     - 1.18
+   * - bit-errors
+     - 40 (135)
+     - 40 (146)
+     - 0.14
+     - 1.11
+   * - hop-one-side
+     - 49 (170)
+     - 40 (176)
+     - 0.15
+     - 1.41
+   * - role-conflict
+     - 25 (79)
+     - 24 (76)
+     - 0.14
+     - 1.28
+   * - hop-both
+     - 39 (173)
+     - 38 (171)
+     - 0.14
+     - 1.35
+   * - hop-both-coarse
+     - 29 (208)
+     - 28 (201)
+     - 0.12
+     - 1.03
+   * - reset-leader
+     - 75 (240)
+     - 88 (320)
+     - 0.15
+     - 1.68
+   * - reset-follower
+     - 71 (231)
+     - 76 (277)
+     - 0.18
+     - 1.99
+   * - sleep-one-side
+     - 69 (253)
+     - 45 (133)
+     - 0.15
+     - 1.48
+   * - latency
+     - 0
+     - 71 (688)
+     - 2.65
+     - 4.31
+   * - activity
+     - 0
+     - 89 (666)
+     - 2.77
+     - 5.85
+   * - lock-full-hop4 (``bil-full``)
+     - 1,194 (2,251)
+     - 1,193 (2,252)
+     - 0.35
+     - 16.05
+   * - lock-full-hop32 (``bil-full``)
+     - 149 (2,217)
+     - 148 (2,180)
+     - 0.15
+     - 2.94
+
+
 Follower workloads
 ------------------
 
