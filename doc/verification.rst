@@ -720,18 +720,41 @@ times the cycles of the window.
 
 The flop bits per instance are taken from Yosys (``proc`` and ``flatten``) and sorted by the clock that
 drives them: the ungated clock, a unit clock, or a gate inside the unit (register and table rows, active
-table copies, the FFT history rows). The monitor counts the edges of every unit clock, and the ungated
-clock has an edge in every cycle. The local gates are not probed. The window contains no host write and
-no commit, which the check confirms, so the rows behind a gate inside a unit see no edge, except the
-FFT history, which writes one 20-bit row per sample. A second figure counts every gated row at the edges
-of its parent clock, as an upper bound.
+table copies, the FFT history rows). The monitor counts the edges of every unit clock (``unit_clk`` of
+wci_top, from wci_pdm to wci_bil), and the ungated clock has an edge in every cycle. The local gates are
+not probed. The window contains no host write and no commit, which the check confirms, so the rows behind
+a gate inside a unit see no edge, except the FFT history, which writes one 20-bit row per sample. A second
+figure counts every gated row at the edges of its parent clock, as an upper bound.
+
+The flops of wci_bil are counted at the edges of its own gate, like those of the other units. When the
+program never writes the role word of the BIL block, the role stays off from reset and the check fails on
+any edge of wci_bil in the window.
 
 The workload is the speech mix at hop 16, with 8 of 22 channels selected and a pulse period of 35,556
 (900 pulses per second) under every strategy. The check fails when another period is committed and
 reports the pulses per second per selected channel that reached the link. ``test-top-activity``
 measures 80 ms in the suite. ``make activity-full`` measures the full 0.5 s outside ``make test``, on a
-binary of its own built without coverage. Its simulation of 32.6 million cycles takes about 15 minutes
-of CPU time, which is too long to run beside the other top-level simulations of ``make test``.
+binary of its own built without coverage. Its simulation of 32.6 million cycles took 435 and 472 s of CPU
+time in two runs, which is too long to run beside the other top-level simulations of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Enabled flop-cycles
+     - Gated rows at their parent clock
+     - Pulses per second per selected channel
+     - Make target
+   * - 80 ms
+     - 1.60 % of 25,449 flops
+     - 9.95 %
+     - 949
+     - ``test-top-activity``
+   * - 0.5 s
+     - 1.60 % of 25,449 flops
+     - 9.95 %
+     - 941
+     - ``activity-full``
 
 Gates-open runs
 ---------------
@@ -804,9 +827,9 @@ options, assertions and random initial state.
      - Sides a and b and the radio. The run ends when both programs have finished and fails on a watchdog
        of simulated time (``+max_ms``). The shared cycle count of the testbench package follows side a
    * - Side
-     - ``wci_tb_bil_side.sv``
-     - One wci_top with the PDM, TDM and APB models of the top-level testbench, an implant and an event log
-       writer on the ports of its wci_bil. The clock starts with the period given by the program, and the
+     - ``wci_tb.sv`` with ``SIDE`` set to a or b
+     - The processor module of the top-level testbench: one wci_top with its PDM, TDM and APB models, an
+       implant, a monitor and an event log writer on the ports of its wci_bil. The clock starts with the period given by the program, and the
        program waits for absolute times in ps. The high and low phases of ``pdm_clk_o``, ``tdm_bclk_o``
        and ``tdm_fsync_o`` are checked, and only the phase that contains c = 2001 may be one cycle longer
        or shorter
@@ -1347,7 +1370,8 @@ decimators as well. The latency and activity are then measured with ``check_late
 also fails when the follower is not locked before the measured window, loses lock, has no coarse step before
 the window, or has a frame interval in the window without a fine correction.
 
-The follower gave the figures below, in the runs of the Suite schedule.
+The follower gave the figures below. The latency figures are from the runs of the Suite schedule, and
+the activity figures from later runs of ``make test-top-activity`` and ``make test-bil-activity``.
 
 .. list-table::
    :header-rows: 1
@@ -1362,13 +1386,14 @@ The follower gave the figures below, in the runs of the Suite schedule.
        2,399 or 2,400 cycles after their boundaries
      - ``test-bil-latency``
    * - Enabled flop-cycles over 80 ms (gated rows counted at their parent clock)
-     - 2.75 % (11.10 %)
-     - 2.75 % (11.10 %), with 265 of the 1,279 sample periods of the window corrected by a cycle
+     - 1.60 % (9.95 %)
+     - 1.62 % (9.97 %), with 265 of the 1,279 sample periods of the window corrected by a cycle
      - ``test-bil-activity``
 
-The activity check counts the flops of wci_bil at the ungated clock in both tests, because it takes unit
-clock edges only for wci_pdm to wci_link. The follower prints the rate of the wci_bil clock, which was 17.6
-edges per 1,000 cycles in the window.
+In both tests the activity check counts wci_bil at the edges of its own gate. In test-top-activity the role
+is off and wci_bil had no edge in the window. The clock of the follower's wci_bil must have at least one
+edge for every sample period of the window, because it runs in every ``tick.sample`` cycle. It had 17.6
+edges per 1,000 cycles in the window, about 70 per sample period.
 
 Limits
 ------
@@ -1387,8 +1412,7 @@ lock-full-hop32 only 9.
 
 holdover runs the follower at 40 ppm. At 80 ppm the slot error during the holdover came to 31.9 cycles
 against the bound of 32, because at the reset gains the integral has learnt the drift only slowly when the
-messages stop. The unit scenarios commit shifts of 8 and 13 unless they set their own, so the reset gains of
-6 and 12 run on the RTL only in the two-processor tests.
+messages stop.
 
 The simulation of ``test-bil-model`` is independent of the model in its code but not in its reading of the
 specification, because the two were written together. A misreading that both share would not show.
@@ -1514,7 +1538,10 @@ state, and their coverage is merged with that of the top-level tests.
        short and long silences and messages that do not steer (holdover), valid messages with the own role
        or another hop (conflict), start ticks with the offset at both clamps, intervals above 1 and skipped
        opportunities (sending), role changes while a message is sent, a burst is open or a step is pending,
-       role 3 and a reset (role_change), and the edges of the burst and step rules (edges)
+       role 3 and a reset (role_change), and the edges of the burst and step rules (edges). The
+       scenarios commit the reset gains (shifts 6 and 12) unless they set their own, and lock,
+       saturation and holdover also run at those gains (lock_reset_gains, saturation_reset_gains,
+       holdover_reset_gains)
 
 The wci_stim testbench drives ``timebase_i``, lengthens the slot interval of a step by its coarse samples
 and holds or skips cycle 2001 of a corrected sample period. The handoff cycles of the frames that wci_link
@@ -1618,7 +1645,7 @@ small binary, the other eleven bilateral runs and ``make bil-full`` were not mea
      - ``make test-bil-model``
      - 19
      - 23
-   * - test-bil, both builds compiled, ten scenarios each
+   * - test-bil, both builds compiled, ten scenarios each (before the three at the reset gains)
      - ``make JOBS=2 test-bil``
      - 76
      - 61
