@@ -1249,15 +1249,17 @@ a telemetry field of 0 in every frame, and the side fails on any answer of the i
 implant drops at a reset must be one that the model expects cut.
 
 Every one of the 17 two-processor tests passed with the comparison of both sides, run one or two at a time
-with ``make JOBS=2 test-bil-<name>``, the two tests of ``make bil-full`` included. The table gives the
-stimulation frames and records compared on each side. Keepalives were compared where a side sleeps, 9 and 11
-on the leader of latency and activity and 2 on the follower of sleep-one-side. A slot that ends a coarse
-step was replayed on the follower of lock-hop4, lock-hop32, hop-both-coarse, reset-follower, latency,
-activity and both full tests. No drop occurred. The CPU time is the user and system time of
-``check_bench.py`` on the logs of the same run, measured with ``/usr/bin/time``, without the comparison (the
-bench check before it was added, with the follower check of the two workloads) and with it. The monitor
-logs of both sides added 6 s to the 136 s of CPU time of the hop-one-side simulation, measured with both
-runs side by side on the same binary.
+with ``make JOBS=2 test-bil-<name>``, the two tests of ``make bil-full`` included. The 15 tests of ``make
+test`` were run again on the present RTL, with each side placed as ``wci_tb.sv``, and passed with the same
+frames. The two full tests were run only on the earlier RTL and side module. The table gives the stimulation
+frames and records compared on each side. Keepalives were compared where a side sleeps, 9 and 11 on the
+leader of latency and activity and 2 on the follower of sleep-one-side. A slot that ends a coarse step was
+replayed on the follower of lock-hop4, lock-hop32, hop-both-coarse, reset-follower, latency, activity and
+both full tests. No drop occurred. The CPU time is the user and system time of ``check_bench.py`` on the
+logs of the same run, measured with ``/usr/bin/time``, without the comparison (the bench check before it was
+added, with the follower check of the two workloads) and with it. The monitor logs of both sides added 6 s
+to the 136 s of CPU time of the hop-one-side simulation on the earlier side module, measured with both runs
+side by side on the same binary.
 
 .. list-table::
    :header-rows: 1
