@@ -1111,6 +1111,11 @@ the error is the follower's phase error at the leader's first message.
        more than interval + 1 and fewer than the loss count
      - Lock within 8 ms and a slot error within 32 cycles through the holdover. The follower must have at
        least interval + 1 slots without a message in the window and be locked at the first of them
+   * - holdover-100ppm
+     - large, 8, 22 ms
+     - +100 ppm, error 6 cycles. The messages that start from 5 to 10 ms are lost, two slots after the
+       lock
+     - As holdover, with lock within 4 ms. Fails (see Limits)
    * - bit-errors
      - large, 8, 22 ms
      - Leader b, -50 ppm, offset -20 ticks, error -9 cycles. The bits received by the follower from 12 to

@@ -246,6 +246,7 @@ def case_sleep(test, logs):
 
 CASES = {
     "bil-holdover": case_holdover,
+    "bil-holdover-100ppm": case_holdover,
     "bil-hop-one-side": lambda test, logs: case_hop_change(test, logs, [follower_of(test)]),
     "bil-hop-both": lambda test, logs: case_hop_change(test, logs, ["a", "b"]),
     "bil-hop-both-coarse": case_coarse_with_hop,
