@@ -134,6 +134,7 @@ corruption of data, or a hang.
 | Follower slots once locked, against the leader's slots plus the offset | within 32 cycles | missed: 46.1 cycles in holdover-100ppm, a ten-slot message loss two slots after lock at 100 ppm. At most 17.4 cycles over the other 12 two-processor tests that lock (holdover at 40 ppm), and at most 25.7 cycles in the model's self-test | `test-bil-holdover-100ppm`, `test` (`test-bil-*`), `test-bil-model` |
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
+| Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
 | CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,769 s (46 minutes) with a load average of 15 to 19 on the 8 cores, beside three layouts, the gate-level runs and other simulations. That run passed every step but the last, where mutant m30 could not be placed after its line moved. With the row's line set, `make mutants` was run again alone in the same clone. No run on an idle machine was made for this feature | `.ci/run` |
 
 ## Known issues
@@ -163,7 +164,7 @@ corruption of data, or a hang.
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
 | holdover-100ppm fails: the slot error during a holdover shortly after lock exceeds the 32-cycle bound at large crystal offsets | At the reset settings the follower locks while its integral holds a few per cent of the drift, and in holdover the frequency word becomes the integral, so most of the drift is no longer corrected. With a ten-slot loss two slots after lock the error reached 46.1 cycles at 100 ppm, and the bit-exact model gives 38.6 cycles at 80 ppm. The loss must start about 18 ms after lock for the error to stay within 32 cycles at hop 8. The holdover test of the suite runs at 40 ppm (17.4 cycles). In the model, ki_shift 10 with lock_count 24 keeps such a holdover within 20.1 cycles at hop 8, but slows the suite's locks; a rule in which holdover keeps the frequency word is not yet evaluated |
 | The two 300 ms lock runs are outside `make test` | Each takes about 16 minutes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and `make bil-full` runs the worst case. lock-full-hop32 locked in 278 ms against 300 ms |
-| The two-processor bench compares no frame with the top-level reference model | Stimulation and the forward link under corrections are checked by both implant models, the pin-phase and timebase checks of the bench and the stim and sel unit tests with coarse steps, and the bil corrections against their bit-exact model |
+| In the two-processor tests the zero-crossing filters and telemetry are off and no frame is cut by a reset | Each side's frames are compared with the top-level reference model on the side's own timebase, but the rules for dropped zero-crossing stamps, frames cut by a reset and telemetry time-outs in ticks of a steered side are not reached there. The stamps are covered by the sel unit test with coarse steps |
 | The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
 | The cover tasks of the timebase and wci_bil proofs start from any state that meets the proved properties, not from reset | Each correction case is thousands of cycles from reset, and a steering message ends more than 3,000 cycles after reset, so the covers show that the cases are consistent with the invariants, not that they are reached from reset |
 
