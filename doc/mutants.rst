@@ -142,13 +142,11 @@ The rows were committed before any of them was run. ``dv/mutants/run.py --units 
 every row of the two units but the waived m29.
 
 All 46 rows build, and 23 of them are control rows. The last complete ``.ci/run``, in a clean clone on a
-machine with a load average of 15 to 19 on eight cores, killed 40 rows, m05 and m29 survived under their
-waivers, m32, m33 and m44 survived as known issues, and m30 was reported as lost before its line was set.
-``make mutants`` was then run alone in the same clone with the line of m30 set: 41 rows were killed, with
-the same survivors and their proofs passing, in 472 s of wall time for the rows with eight jobs and 665 s
-for the whole target. m44 is equivalent by reasoning, has no proof, and is listed among the known issues.
-Before this feature, the 30 rows took 257 s on an otherwise idle machine. The register of the effective
-period moved the line of m33 from 41 to 43 by now, and the run places the row by its text.
+machine with a load average of about 10 on eight cores, killed 42 rows. m05 and m29 survived under their
+waivers, and m32 and m33 survived as known issues with their proofs passing. The rows took 414 s of wall
+time with eight jobs. Before bilateral synchronization, the 30 rows took 257 s on an otherwise idle machine.
+Several rows were drawn on lines that later edits moved (m33 from 41 to 43, for example), and the run
+places each of them by its text.
 
 .. list-table::
    :header-rows: 1

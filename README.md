@@ -105,7 +105,7 @@ corruption of data, or a hang.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 79 of 79 passed in the last recorded `.ci/run` on a clean clone (13 unit tests, 47 top-level tests, 5 gates-open comparisons, 13 two-processor tests and the self-test of the bil model) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 81 of 82 passed in the last recorded `.ci/run` on a clean clone (13 unit tests, 47 top-level tests, 5 gates-open comparisons, 16 two-processor tests and the self-test of the bil model). holdover-100ppm fails as a known issue, the missed holdover target above | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency` |
@@ -122,7 +122,7 @@ corruption of data, or a hang.
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles), e2e-small (small, 4,737,808 cycles) and telemetry (both builds) pass on the netlists of the current RTL | `gl-test`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 22 of 22 cover points (wci_bil 99.7 % of lines and 92.6 % of branches) | `coverage` |
-| Mutants | 46 rows, 23 of them control, at most two waived | 41 killed, 2 waived as proven equivalent (m05, m29), 3 equivalent survivors (m32, m33, m44) listed as known issues | `mutants` |
+| Mutants | 46 rows, 23 of them control, at most two waived | 42 killed, 2 waived as proven equivalent (m05, m29), 2 survivors proven equivalent (m32, m33) listed as known issues | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) | proved | 6 of 6 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
@@ -135,7 +135,7 @@ corruption of data, or a hang.
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,769 s (46 minutes) with a load average of 15 to 19 on the 8 cores, beside three layouts, the gate-level runs and other simulations. That run passed every step but the last, where mutant m30 could not be placed after its line moved. With the row's line set, `make mutants` was run again alone in the same clone. No run on an idle machine was made for this feature | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,655 s (44 minutes), with an earlier `.ci/run` of another clone beside it for its first 11 minutes and other simulations throughout, at a load average of about 10 on the 8 cores. No run on an idle machine was made on the current tree | `.ci/run` |
 
 ## Known issues
 
