@@ -162,7 +162,7 @@ corruption of data, or a hang.
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
-| holdover-100ppm fails: the slot error during a holdover shortly after lock exceeds the 32-cycle bound at large crystal offsets | At the reset settings the follower locks while its integral holds a few per cent of the drift, and in holdover the frequency word becomes the integral, so most of the drift is no longer corrected. With a ten-slot loss two slots after lock the error reached 46.1 cycles at 100 ppm, and the bit-exact model gives 38.6 cycles at 80 ppm. The loss must start about 18 ms after lock for the error to stay within 32 cycles at hop 8. The holdover test of the suite runs at 40 ppm (17.4 cycles). In the model, ki_shift 10 with lock_count 24 keeps such a holdover within 20.1 cycles at hop 8, but slows the suite's locks; a rule in which holdover keeps the frequency word is not yet evaluated |
+| holdover-100ppm fails: the slot error during a holdover shortly after lock exceeds the 32-cycle bound at large crystal offsets | At the reset settings the follower locks while its integral holds a few per cent of the drift, and in holdover the frequency word becomes the integral, so most of the drift is no longer corrected. With a ten-slot loss two slots after lock the error reached 46.1 cycles at 100 ppm, and the bit-exact model gives 38.6 cycles at 80 ppm. The loss must start about 18 ms after lock for the error to stay within 32 cycles at hop 8. The holdover test of the suite runs at 40 ppm (17.4 cycles). Two changes were tried in the bit-exact model only, not in the RTL. Reset settings of ki_shift 10 and lock_count 24 keep such a holdover within 20.5 cycles at hop 8, but slow the locks past the bounds of the suite's lock tests. A rule in which a locked holdover keeps W and the integral takes W keeps the lock times and gives at most 31.7 cycles over hop 4, 8 and 32 and 40 to 100 ppm, but 32.7 cycles at hop 8 and 100 ppm for initial errors of 14 to 16 cycles when messages stop at the moment of lock |
 | The two 300 ms lock runs are outside `make test` | Each takes about 16 minutes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and `make bil-full` runs the worst case. lock-full-hop32 locked in 278 ms against 300 ms |
 | In the two-processor tests the zero-crossing filters and telemetry are off and no frame is cut by a reset | Each side's frames are compared with the top-level reference model on the side's own timebase, but the rules for dropped zero-crossing stamps, frames cut by a reset and telemetry time-outs in ticks of a steered side are not reached there. The stamps are covered by the sel unit test with coarse steps |
 | The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
