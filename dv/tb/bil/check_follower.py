@@ -6,13 +6,14 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import check_top  # noqa: E402
+import wci_bil_model as bil_model  # noqa: E402
 import wci_model as model  # noqa: E402
 import wci_units as units  # noqa: E402
 
-SAMPLE_CYCLES = 4000
-BOUNDARY_CYCLE = 512
-SLOT_CYCLES = 2400
-CORRECTION_CYCLE = 2001
+SAMPLE_CYCLES = model.CYCLES_PER_SAMPLE
+BOUNDARY_CYCLE = model.BOUNDARY_PHASE
+SLOT_CYCLES = model.SLOT_PHASE - model.BOUNDARY_PHASE
+CORRECTION_CYCLE = bil_model.CORRECTION_CYCLE
 UNIT_BIL = 11
 KNOWN_CHECKS = {"chain", "no_drop", "latency", "activity"}
 
