@@ -24,7 +24,7 @@ FOLLOWER = 2
 
 EVENT_NAMES = ("lock", "unlock", "conflict", "mismatch", "discard")
 CFG_FIELDS = ("role", "interval", "offset", "latency", "lock_window", "unlock_window", "kp_shift",
-              "ki_shift", "lock_count", "loss_count", "hop")
+              "ki_shift", "lock_count", "loss_count", "settle_window", "hop")
 STATUS_FIELDS = ("locked", "phase_error", "freq")
 INPUT_KINDS = ("reset", "cfg", "slot", "sample", "bit", "stim")
 OUTPUT_KINDS = ("fine", "coarse", "event", "status", "peer", "tx")
@@ -555,6 +555,7 @@ class Unit:
         period = CYCLES_PER_SAMPLE * hop
         arrival = TICK_CYCLES * (TX_DELAY_TICKS + SYNC_LAST_BIT - self.cfg["offset"]) + self.cfg["latency"]
         error = wrap(burst.timestamp - arrival, period)
+        previous = self.phase_error
         self.phase_error = error
         self.missing = 0
         self.results.observe("steering", burst, error)
@@ -571,7 +572,7 @@ class Unit:
         self.freq = clamp(total, ONE_CYCLE)
         if abs(total) <= ONE_CYCLE:
             self.integral = clamp(self.integral + (scaled >> self.cfg["ki_shift"]), ONE_CYCLE)
-        if abs(error) <= self.cfg["lock_window"]:
+        if abs(error) <= self.cfg["lock_window"] and abs(error - previous) <= self.cfg["settle_window"]:
             self.run_count = min(self.run_count + 1, COUNT_LIMIT)
         else:
             self.run_count = 0

@@ -65,6 +65,7 @@ module wci_bil
     logic [2:0] shift;
     logic locked;
     logic [7:0] run;
+    logic settled;
     word_t phase;
     word_t freq;
     word_t integral;
@@ -290,6 +291,17 @@ module wci_bil
   assign above = acc_q >= divisor;
   assign error = acc_q >= (period >>> 1) ? acc_q - period : acc_q;
   assign coarse_due = !loop_q.locked && (error > CoarseLimit || error < -CoarseLimit);
+
+  // swing from the previous steering error
+  typedef logic signed [WordW:0] swing_t;
+
+  swing_t swing;
+  swing_t settle_limit;
+  logic   settled;
+
+  assign swing = swing_t'(error) - swing_t'(loop_q.phase);
+  assign settle_limit = swing_t'({1'b0, cfg_i.settle_window});
+  assign settled = swing <= settle_limit && swing >= -settle_limit;
   assign quotient_bit = loop_q.step == BIL_STEP_DIVIDE && above;
 
   // loop gain, one shifter for both gains
@@ -321,11 +333,13 @@ module wci_bil
   // lock decision
   word_t magnitude;
   logic in_window;
+  logic run_counts;
   logic [7:0] run_next;
 
-  assign magnitude = loop_q.phase < 0 ? -loop_q.phase : loop_q.phase;
-  assign in_window = magnitude <= word_t'(cfg_i.lock_window);
-  assign run_next  = !in_window ? '0 : loop_q.run == '1 ? loop_q.run : loop_q.run + 1'b1;
+  assign magnitude  = loop_q.phase < 0 ? -loop_q.phase : loop_q.phase;
+  assign in_window  = magnitude <= word_t'(cfg_i.lock_window);
+  assign run_counts = in_window && loop_q.settled;
+  assign run_next   = !run_counts ? '0 : loop_q.run == '1 ? loop_q.run : loop_q.run + 1'b1;
 
   // slots without a steering message
   logic [7:0] since_next;
@@ -378,7 +392,8 @@ module wci_bil
         end
         BIL_STEP_FOLD: loop_d.step = BIL_STEP_ERROR;
         BIL_STEP_ERROR: begin
-          loop_d.phase = word_t'(error);
+          loop_d.phase   = word_t'(error);
+          loop_d.settled = settled;
           if (coarse_due) begin
             loop_d.run     = '0;
             loop_d.shift   = 3'(BIL_DIVIDE_STEPS - 1);
@@ -695,7 +710,7 @@ module wci_bil
   assign unused_inputs = ^{tick_i.pdm, tick_i.tdm_bit, tick_i.boundary, tick_i.frame_start,
                            tick_i.slot_frame, tick_i.wake, tick_i.frame_id,
                            stim_status_i.violation_event, cfg_i.reserved_w0, cfg_i.reserved_w2,
-                           cfg_i.reserved_w2b, period_ticks[0]};
+                           cfg_i.reserved_w2b, cfg_i.reserved_w3, period_ticks[0]};
 
   // corrections
   `WCI_ASSERT_NEVER(steer_role_a, (steer_o.fine || steer_o.coarse) && !follower, clk_i, rst_ni)

@@ -1,5 +1,7 @@
 // bil register block: word k sits at bits 32k+31:32k
 typedef struct packed {
+  logic [23:0] reserved_w3;
+  logic [7:0] settle_window;
   logic [7:0] loss_count;
   logic [7:0] lock_count;
   logic [2:0] reserved_w2b;
@@ -14,8 +16,10 @@ typedef struct packed {
   logic [5:0] reserved_w0;
   logic [1:0] role;
 } wci_bil_cfg_t;
-localparam int unsigned BIL_CFG_WORDS = 3;
+localparam int unsigned BIL_CFG_WORDS = 4;
 localparam wci_bil_cfg_t BIL_CFG_RESET = '{
+    reserved_w3: '0,
+    settle_window: 8'd8,
     loss_count: 8'd16,
     lock_count: 8'd8,
     reserved_w2b: '0,

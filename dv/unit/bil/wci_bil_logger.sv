@@ -92,10 +92,10 @@ module wci_bil_logger
 
         cfg_now  = {cfg_i, tick_i.hop};
         if (first || in_reset || cfg_now != cfg_before) begin
-          $fdisplay(fd, "%s cfg %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", line_head(),
+          $fdisplay(fd, "%s cfg %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", line_head(),
                     cfg_i.role, cfg_i.interval, offset, cfg_i.latency, cfg_i.lock_window,
                     cfg_i.unlock_window, cfg_i.kp_shift, cfg_i.ki_shift, cfg_i.lock_count,
-                    cfg_i.loss_count, tick_i.hop);
+                    cfg_i.loss_count, cfg_i.settle_window, tick_i.hop);
         end
         if (tick_i.slot) begin
           $fdisplay(fd, "%s slot %0d %0d", line_head(), timebase_i.coarse, tick_i.hop);
