@@ -192,6 +192,16 @@ leaves a gap of 125 k ticks before the next epoch. A digital phase-locked loop w
 integral terms and shift gains turns each phase error into a frequency word of at most one cycle per
 sample, and an accumulator turns the word into fine corrections.
 
+Lock has to mean that the integral carries the crystal drift, because a holdover runs on the integral
+alone. A steering message therefore counts towards lock only when its error is within the lock window and
+has moved by no more than the settle window since the previous steering message, so a phase that still
+swings through the window does not lock. In the settled loop the remaining error is about the drift left
+to the integral divided by the proportional gain, so the lock window bounds that remainder and with it the
+drift of a holdover. The gains and windows are set per hop range so that a holdover of up to the loss
+count of slots stays within the locked bound. In holdover the frequency word takes the integral, which is
+left unchanged, and an unlocked follower sends at most at every other opportunity so that its own message
+cannot hide all of the leader's messages from a half-duplex radio.
+
 wci_bil is clocked only at samples, slots and commits, while it sends or receives, and for its decisions.
 With the role off it gets no clock edge, its port is idle, and the block behaves as a single processor.
 
