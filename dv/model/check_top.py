@@ -2310,6 +2310,90 @@ def check_reset_corner(checker, results):
                    "transfer decoded in the first cycle after the release" % cases)
 
 
+UNIT_ORDER = ["u_pdm", "u_fe", "u_fft", "u_env", "u_feat", "u_tree", "u_arb", "u_sel", "u_map", "u_stim", "u_link",
+              "u_bil"]
+HISTORY_ROW = re.compile(r"u_fft\.u_history\.u_ram\.g_flops\.g_row\[\d+\]\.u_row_gate")
+LINE_PUSHES = {re.compile(r"u_pdm\.g_mic\[\d+\]\.u_hb1\.u_line_gate"): 4,
+               re.compile(r"u_pdm\.g_mic\[\d+\]\.u_hb2\.u_line_gate"): 2}
+
+
+def gate_snapshots(checker, results):
+    """Edge counts of every clock gate of the processor, at each mark and at the end of the log."""
+    snapshots = []
+    for cycle, tag, fields in checker.events:
+        if tag != "GATES":
+            continue
+        counts = {}
+        for field in fields:
+            name, _, value = field.partition("=")
+            if not results.expect("activity", name.endswith(".u_edge_probe") and value.isdigit(),
+                                  "unparsed GATES field %r at %d" % (field[:80], cycle)):
+                continue
+            counts[name[:-len(".u_edge_probe")]] = int(value)
+        snapshots.append((cycle, counts))
+    return snapshots
+
+
+def gate_window(checker, results, first, last):
+    """Edges of every gate between the GATES lines logged at two marks."""
+    marks = marks_of(checker)
+    start, end = marks.get(first), marks.get(last)
+    snapshots = [s for s in gate_snapshots(checker, results)
+                 if start is not None and end is not None and start <= s[0] <= end]
+    if not results.expect("activity", len(snapshots) >= 2, "no GATES lines at the marks %s and %s" % (first, last)):
+        return None
+    (begin, before), (finish, after) = snapshots[0], snapshots[-1]
+    results.expect("activity", set(before) == set(after), "the gates of the GATES lines at %d and %d differ" % (
+        begin, finish))
+    return begin, finish, {name: after[name] - before[name] for name in after if name in before}
+
+
+def match_gates(edges, gate_bits, results):
+    """Every gate of the netlist has a counter and every counter a gate of the netlist."""
+    for name in sorted(set(gate_bits) - set(edges)):
+        results.fail("activity", "gate %s of the netlist has no edge counter" % name)
+    for name in sorted(set(edges) - set(gate_bits)):
+        results.fail("activity", "edge counter %s has no gate in the netlist" % name)
+
+
+def quiet_gate_faults(edges, samples):
+    """Gates off the unit clocks that a window without writes or commits must not clock, by name."""
+    faults = []
+    history = {name: count for name, count in edges.items() if HISTORY_ROW.fullmatch(name)}
+    if history:
+        if sum(history.values()) != samples:
+            faults.append("the history rows took %d edges for %d samples" % (sum(history.values()), samples))
+        if max(history.values()) - min(history.values()) > 1:
+            faults.append("history rows between %d and %d edges, the ring writes them in turn" % (
+                min(history.values()), max(history.values())))
+    for name, count in sorted(edges.items()):
+        if name.startswith("g_unit_gate[") or name in history:
+            continue
+        pushes = [ratio for pattern, ratio in LINE_PUSHES.items() if pattern.fullmatch(name)]
+        if pushes:
+            if abs(count - pushes[0] * samples) > pushes[0]:
+                faults.append("%s took %d edges for %d samples, %d per sample expected" % (
+                    name, count, samples, pushes[0]))
+        elif count:
+            faults.append("%s took %d edges" % (name, count))
+    return faults
+
+
+def probed_activity(checker, results, begin, finish, edges):
+    """Enabled flop-cycles over all flop-cycles, each flop at the edges of the gate that clocks it."""
+    ungated, gate_bits = yosys_gate_flops(checker.build_name, checker.folder)
+    match_gates(edges, gate_bits, results)
+    cycles = finish - begin
+    total = ungated + sum(gate_bits.values())
+    enabled = ungated * cycles + sum(bits * edges.get(name, 0) for name, bits in gate_bits.items())
+    behind_rows = sum(bits for name, bits in gate_bits.items() if not name.startswith("g_unit_gate["))
+    return enabled / (total * cycles), total, behind_rows, len(gate_bits)
+
+
+def samples_between(checker, begin, finish):
+    return sum(1 for c, tag, f in checker.events if tag == "SAMPLE" and begin <= c < finish)
+
+
 def check_activity(checker, results):
     marks = marks_of(checker)
     edges = [(cycle, [int(x) for x in fields]) for cycle, tag, fields in checker.events if tag == "EDGES"]
@@ -2317,11 +2401,13 @@ def check_activity(checker, results):
     window = [e for e in edges if start is not None and end is not None and start <= e[0] <= end]
     if not results.expect("activity", len(window) >= 2, "no activity window"):
         return
-    writes = [a for a in checker.apb if a[1] == "w" and window[0][0] <= a[0] <= window[-1][0]]
+    writes = [a for a in checker.apb if a[1] == "w" and start <= a[0] <= end]
     results.expect("activity", not writes, "host writes inside the activity window")
+    commits = [c for c, tag, f in checker.events if tag == "TICK" and f[0] == "boundary" and f[2] == "1"
+               and start <= c <= end]
+    results.expect("activity", not commits, "commits inside the activity window")
     cycles = window[-1][0] - window[0][0]
-    order = ["u_pdm", "u_fe", "u_fft", "u_env", "u_feat", "u_tree", "u_arb", "u_sel", "u_map", "u_stim", "u_link",
-             "u_bil"]
+    order = UNIT_ORDER
     widths = {len(fields) for _, fields in window}
     if not results.expect("activity", widths == {len(order)}, "edge lines with %s unit counts, the check needs %d" % (
             sorted(widths), len(order))):
@@ -2334,33 +2420,18 @@ def check_activity(checker, results):
     if not any(a[1] == "w" and a[2] == role_address for a in checker.apb):
         results.expect("activity", bil_edges == 0, "wci_bil clocked %d times in the window with its role off" % bil_edges)
 
-    flops = yosys_flops(checker.build_name, checker.folder)
-    total = sum(flops.values())
-    enabled_low = 0
-    enabled_high = 0
-    for (unit, kind), bits in flops.items():
-        rate = counts[order.index(unit)] if unit in order else cycles
-        if kind == "always":
-            enabled_low += bits * cycles
-            enabled_high += bits * cycles
-        elif kind == "unit":
-            enabled_low += bits * rate
-            enabled_high += bits * rate
-        else:
-            enabled_high += bits * rate
-            if unit == "u_fft":
-                # the history writes one 20-bit row per sample
-                written = sum(1 for c, tag, f in checker.events if tag == "SAMPLE" and window[0][0] <= c <= window[-1][0])
-                enabled_low += 20 * written
-    commits = [c for c, tag, f in checker.events if tag == "TICK" and f[0] == "boundary" and f[2] == "1"
-               and window[0][0] <= c <= window[-1][0]]
-    results.expect("activity", not commits, "commits inside the activity window")
-    low = enabled_low / (total * cycles)
-    high = enabled_high / (total * cycles)
-    gated = sum(bits for (unit, kind), bits in flops.items() if kind == "secondary")
-    results.figure("activity: %.2f %% of %d flops over %.0f ms (%d flops behind row or table gates, which see no "
-                   "write or commit in the window, counted at 0 except the FFT history rows; %.2f %% if they ran at "
-                   "their parent clock)" % (100 * low, total, cycles / 64000, gated, 100 * high))
+    # every gate at its own edges
+    probed = gate_window(checker, results, "activity_start", "activity_end")
+    if probed is None:
+        return
+    begin, finish, gate_edges = probed
+    samples = samples_between(checker, begin, finish)
+    for fault in quiet_gate_faults(gate_edges, samples):
+        results.fail("activity", "%s in the activity window, which has no write or commit" % fault)
+    low, total, behind_rows, gate_count = probed_activity(checker, results, begin, finish, gate_edges)
+    results.figure("activity: %.2f %% of %d flops over %.1f ms, probed at the edges of %d clock gates (%d flops "
+                   "behind row or table gates, %d samples in the window)" % (
+                       100 * low, total, (finish - begin) / 64000, gate_count, behind_rows, samples))
     results.figure("activity: unit clock edges per 1000 cycles %s" % {
         order[u][2:]: round(1000.0 * counts[u] / cycles, 1) for u in range(len(order))})
     results.expect("activity", low <= 0.08, "activity %.2f %% above 8 %%" % (100 * low))
@@ -2383,40 +2454,107 @@ def check_activity(checker, results):
     results.expect("activity", periods == {35556}, "pulse periods %s, the workload needs 35556 (900 pps)" % periods)
 
 
-def yosys_flops(build, folder):
-    """Flop bits by top-level instance and clock: the ungated clock, the unit clock or a gate inside."""
+ELECTRODE_MAP_BASE = 0x3000 + 4 * 0x140
+
+
+def check_gate_writes(checker, results):
+    """Each electrode map write between the marks clocks its own row gate once and no other table gate."""
+    written = {}
+    inside = False
+    for words in (line.split() for line in open(os.path.join(checker.folder, "program.txt"))):
+        if words[:1] == ["mark"]:
+            inside = words[1:2] == ["gates_start"] or (inside and words[1:2] != ["gates_end"])
+        elif inside and words[:1] == ["write"]:
+            written[int(words[1], 16)] = written.get(int(words[1], 16), 0) + 1
+    if not results.expect("activity", written, "the program writes nothing between gates_start and gates_end"):
+        return
+    expected = {}
+    for address, count in sorted(written.items()):
+        row = (address - ELECTRODE_MAP_BASE) // 4
+        if results.expect("activity", address % 4 == 0 and 0 <= row < checker.build.channel_count,
+                          "write to %04x, which the check maps to no row gate" % address):
+            expected["u_map.u_table.g_electrode[%d].u_row_gate" % row] = count
+    probed = gate_window(checker, results, "gates_start", "gates_end")
+    if probed is None:
+        return
+    begin, finish, edges = probed
+    commits = [c for c, tag, f in checker.events if tag == "TICK" and f[0] == "boundary" and f[2] == "1"
+               and begin <= c <= finish]
+    results.expect("activity", not commits, "commits between gates_start and gates_end")
+    _, gate_bits = yosys_gate_flops(checker.build_name, checker.folder)
+    match_gates(edges, gate_bits, results)
+    for name, count in sorted(expected.items()):
+        results.expect("activity", edges.get(name) == count, "%s took %s edges for %d writes" % (
+            name, edges.get(name), count))
+    others = {name: count for name, count in edges.items() if name not in expected}
+    for fault in quiet_gate_faults(others, samples_between(checker, begin, finish)):
+        results.fail("activity", "%s in a window whose only writes go to %s" % (fault, sorted(expected)))
+    results.figure("row write: %s edges at the written rows for %s writes, %d other electrode map rows at %s edges" % (
+        [edges.get(name) for name in sorted(expected)], [expected[name] for name in sorted(expected)],
+        sum(1 for name in others if ".g_electrode[" in name),
+        sorted({count for name, count in others.items() if ".g_electrode[" in name})))
+
+
+def yosys_gate_flops(build, folder):
+    """Flop bits on the ungated clock and behind each clock gate instance, after proc and flatten."""
     dump = os.path.abspath(os.path.join(folder, "flops.txt"))
+    if os.path.exists(dump):
+        os.remove(dump)
     script = ("read_slang -D SYNTHESIS -f rtl/wci_%s.f dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv "
               "dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv --top wci_top; hierarchy -top wci_top; proc; flatten; "
-              "opt_clean; tee -q -o %s dump t:$*dff*" % (build, dump))
-    subprocess.run(["yosys", "-q", "-p", script], cwd=regs.ROOT, capture_output=True, text=True,
-                   env=dict(os.environ, TMPDIR="/tmp"))
-    counts = {}
-    name = None
-    width = None
-    text = open(dump).read() if os.path.exists(dump) else ""
-    for line in text.splitlines():
-        line = line.strip()
-        if line.startswith("cell $") and "dff" in line.split()[1]:
-            name = line.split()[2]
-            width = None
-        elif line.startswith("parameter \\WIDTH") and name is not None:
-            width = int(line.split()[2])
-        elif line.startswith("connect \\CLK") and name is not None and width is not None:
-            clock = line.split()[2].lstrip("\\")
-            match = re.search(r"(u_[a-z]+(?:_sync)?)\.", name)
-            unit = match.group(1) if match else "other"
-            if clock == "clk_i":
-                kind = "always"
-            elif re.fullmatch(r"u_[a-z]+\.clk_i", clock):
-                kind = "unit"
-            else:
-                kind = "secondary"
-            counts[(unit, kind)] = counts.get((unit, kind), 0) + width
-            name = None
-    if not counts:
+              "opt_clean; tee -q -o %s dump t:$*dff* t:$dlatch t:$and" % (build, dump))
+    run = subprocess.run(["yosys", "-q", "-p", script], cwd=regs.ROOT, capture_output=True, text=True,
+                         env=dict(os.environ, TMPDIR="/tmp"))
+    if run.returncode != 0 or not os.path.exists(dump):
+        raise RuntimeError("yosys flop count failed: %s" % (run.stderr.strip()[-300:] or run.returncode))
+    cells = []
+    cell = None
+    for line in open(dump):
+        words = line.split()
+        if words[:1] == ["cell"]:
+            cell = {"type": words[1], "name": words[2], "width": 1, "ports": {}}
+        elif cell is not None and words[:2] == ["parameter", "\\WIDTH"]:
+            cell["width"] = int(words[2])
+        elif cell is not None and words[:1] == ["connect"]:
+            cell["ports"][words[1].lstrip("\\")] = " ".join(words[2:]).lstrip("\\")
+        elif cell is not None and words == ["end"]:
+            cells.append(cell)
+            cell = None
+
+    # The wrapper flattens to a latch named enable_latched and an AND with the clock, whose output is the
+    # gated net. The slang frontend flattens while reading, so no gate cell is left to look for.
+    latched = {}
+    for cell in cells:
+        if cell["type"] == "$dlatch":
+            net = cell["ports"].get("Q", "")
+            if not net.endswith(".enable_latched"):
+                raise RuntimeError("latch %s outside a clock gate wrapper drives %s" % (cell["name"], net))
+            latched[net] = net[:-len(".enable_latched")]
+    clock_of = {}
+    for cell in cells:
+        if cell["type"] == "$and":
+            inputs = [cell["ports"].get("A"), cell["ports"].get("B")]
+            gate = [latched[net] for net in inputs if net in latched]
+            if gate:
+                clock_of[cell["ports"]["Y"]] = gate[0]
+    if set(clock_of.values()) != set(latched.values()):
+        raise RuntimeError("clock gates without an output net: %s" % sorted(set(latched.values()) - set(clock_of.values())))
+
+    ungated = 0
+    gate_bits = {gate: 0 for gate in latched.values()}
+    for cell in cells:
+        if "dff" not in cell["type"]:
+            continue
+        clock = cell["ports"].get("CLK")
+        if clock == "clk_i":
+            ungated += cell["width"]
+        elif clock in clock_of:
+            gate_bits[clock_of[clock]] += cell["width"]
+        else:
+            raise RuntimeError("flop %s on clock %s, which is neither clk_i nor a gate output" % (cell["name"], clock))
+    if not ungated or not gate_bits:
         raise RuntimeError("yosys gave no flop counts")
-    return counts
+    return ungated, gate_bits
 
 
 UNIT_NAMES = ["pdm", "fe", "fft", "env", "feat", "tree", "arb", "sel", "map", "stim", "link"]
@@ -2509,6 +2647,8 @@ def main():
             check_sleep(checker, results)
         if "activity" in checks:
             check_activity(checker, results)
+        if "gate_writes" in checks:
+            check_gate_writes(checker, results)
         if "chain" in checks:
             check_decimator(checker, results)
             check_accessory(checker, results)
@@ -2552,7 +2692,7 @@ def main():
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
                  "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame",
-                 "kept_interval", "clear_take"}
+                 "kept_interval", "clear_take", "gate_writes"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

@@ -3,6 +3,8 @@ TOP_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv
 	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb_trace.sv \
 	dv/unit/bil/wci_bil_logger.sv dv/tb/wci_tb.sv dv/formal/wci_link_sva.sv dv/formal/wci_arb_sva.sv
 TOP_RTL_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
+# included by wci_tb, so that the two-processor bench counts its gates as well
+TOP_TB_INCLUDES := dv/tb/wci_tb_gates.sv
 TOP_MODEL_SOURCES := dv/model/wci_model.py dv/model/wci_regs.py $(wildcard dv/tests/cases/*.py)
 TOP_GEN := python3 dv/tests/cases/gen_top.py
 TOP_CHECK := python3 dv/model/check_top.py
@@ -38,6 +40,7 @@ TOP_LIST := \
 	dr7-width-commit:large:7000000 \
 	dr8-sleep:large:10000000 \
 	activity:large:9000000 \
+	activity-row-write:large:1500000 \
 	small-hop32:small:6000000 \
 	zc:large:6000000 \
 	stim-backlog:large:6000000 \
@@ -82,7 +85,7 @@ $(1) $(2) $(MACRO_MODELS) $(TOP_TB_SOURCES) --top-module wci_tb \
 endef
 
 # one testbench binary per build, shared by the tests of that build
-$(BUILD_DIR)/top-%/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
+$(BUILD_DIR)/top-%/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
 	$(call tb_build,$(VERILATOR_TB),-f $(TOP_FLIST_$*))
 
 # Every sim.status target runs the testbench with this recipe. The arguments are the run folder,
@@ -223,7 +226,7 @@ TOP_RUNS := $(call suite_order,$(TOP_RUNS))
 ACTIVITY_FULL_LIMIT := 36000000
 ACTIVITY_FULL_VERILATOR := $(filter-out --coverage-line --coverage-user,$(VERILATOR_TB))
 
-$(BUILD_DIR)/activity-bin/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
+$(BUILD_DIR)/activity-bin/Vwci_tb: $(TOP_TB_SOURCES) $(TOP_TB_INCLUDES) $(TOP_RTL_SOURCES) $(MACRO_MODELS)
 	$(call tb_build,$(ACTIVITY_FULL_VERILATOR),-f $(TOP_FLIST_large))
 
 $(eval $(call TOP_PROGRAM,activity-full,large))

@@ -1,3 +1,5 @@
+`include "dv/tb/wci_tb_gates.sv"
+
 module wci_tb #(
     parameter string SIDE = ""
 ) (
@@ -324,6 +326,25 @@ module wci_tb #(
     if (!Bilateral) open_monitor(log_dir);
   endfunction
 
+  // Every wrapper of the design registers its edge counter in one package, and the counters of the
+  // own processor are picked out by the scope of this bench.
+  string scope;
+  initial scope = $sformatf("%m");
+
+  function automatic void log_gates();
+    string prefix = {scope, ".u_dut."};
+    string text = "";
+    string name;
+    foreach (wci_tb_gates_pkg::gate_names[i]) begin
+      name = wci_tb_gates_pkg::gate_names[i];
+      if (name.len() > prefix.len() && name.substr(0, prefix.len() - 1) == prefix) begin
+        text = {text, $sformatf(" %s=%0d", name.substr(prefix.len(), name.len() - 1),
+                                wci_tb_gates_pkg::gate_edges[i])};
+      end
+    end
+    if (u_monitor.fd != 0) $fdisplay(u_monitor.fd, "%0d GATES%s", u_monitor.own_cycle, text);
+  endfunction
+
   // the monitor and APB logs of a side are in a folder of their own, in its own cycles
   function automatic void open_monitor(string log_dir);
     u_monitor.open(log_dir);
@@ -334,6 +355,7 @@ module wci_tb #(
   // The single-processor bench leaves the implant and APB logs open until the simulation ends, so that
   // a line written after the finish call in the same time step still reaches them.
   function automatic void close_logs();
+    log_gates();
     u_monitor.close();
     u_trace.close();
     if (Bilateral) begin
@@ -572,6 +594,7 @@ module wci_tb #(
           count = $sscanf(line, "%s %s", command, text);
           if (Bilateral) side_note({"mark ", text});
           u_monitor.mark(text);
+          log_gates();
         end
         "trees_from_features": begin
           int unsigned list[$];

@@ -829,6 +829,20 @@ def t_activity(test, window_ms=80):
     test.setup["checks"] += ["chain", "activity"]
 
 
+
+def t_activity_row_write(test, channel=5, writes=2):
+    standard_setup(test, hop=16, select=8)
+    test.audio(concat(silence(0.002), speech_mix(test, 0.012, 0.3)))
+    test.wait_ms(6)
+    test.mark("gates_start")
+    # the channel keeps its electrode, and no commit follows, so the stimulation is unchanged
+    for _ in range(writes):
+        test.wait_ms(0.5)
+        test.write(0x3000 + 4 * (0x140 + channel), test.setup["map"]["electrode"][channel])
+    test.wait_ms(1)
+    test.mark("gates_end")
+    test.setup["checks"] += ["gate_writes"]
+
 def chain_tree(depth, strategy_count):
     """Branches on every level down to depth, both children of a branch on the next level."""
     nodes = {}
@@ -950,6 +964,7 @@ TESTS = {
     "dr8-sleep": (t_dr8, 29),
     "activity": (t_activity, 30),
     "activity-full": (lambda t: t_activity(t, window_ms=500), 34),
+    "activity-row-write": (t_activity_row_write, 49),
     "small-hop32": (t_small_hop32, 31),
     "zc": (t_zc, 32),
     "stim-backlog": (t_stim_backlog, 38),
