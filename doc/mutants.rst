@@ -562,6 +562,30 @@ later frame was sent, the remaining 70 frames were dropped, and from near cycle 
 record by a record without a pulse, so the implant model never saw an overlap and does not catch the
 fault on its own. The other top-level tests and the small build were not run on the copy.
 
+A second deliberate test bug shows that the activity check sees a row gate that follows its unit
+clock. It was applied with sed to a copy of the repository in ``/tmp`` and is never part of the
+product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Old text
+     - New text
+     - Effect
+   * - ``rtl/map/wci_map_table.sv``
+     - ``.enable_i     (write && electrode_hit && address_row == RowIndexW'(channel)),``
+     - ``.enable_i     (1'b1),``
+     - The gate of every electrode map row opens at each edge of the wci_map unit clock, so the row
+       loads the write data bus whenever the unit is clocked.
+
+``make test-top-activity TOP_BATCH=0`` in the copy fails. Each of the 22 electrode map rows took 2,832
+edges in the window, as many as the unit clock of wci_map, and the activity check reports every row as
+a gate that a window without writes or commits must not clock. The probed figure rose only from
+1.5972 % to 1.5975 %, because the electrode map holds 110 flops, so the fault is caught by the
+expectation for each gate and not by the 8 % bound. The map check also failed with 697 mismatches,
+from records whose electrode came from the overwritten rows. No other test was run on the copy.
+
 Waivers
 =======
 

@@ -305,8 +305,13 @@ comparison and test-specific check passed.
    * - activity
      - large
      - Speech-shaped noise at hop 16, n = 8, 900 pulses per second per channel, 80 ms window. Enabled
-       flop-cycles over flop-cycles, with per-unit flop counts from Yosys
+       flop-cycles over flop-cycles, from the edges of every clock gate and its flops in Yosys
      - Activity target
+   * - activity-row-write
+     - large
+     - Two writes to the electrode map row of channel 5 in a window without commit. Edges at that
+       row's gate equal the writes, no edge at the other rows
+     - Row and table gates of the activity count
    * - small-hop32
      - small
      - Hop 32, all-channel, phase width 120 ticks at the budget spacing of 125 ticks
@@ -714,17 +719,48 @@ cancels the events of frames that it cuts short.
 Activity
 --------
 
-A flop is enabled in a cycle in which its clock sees an edge, through the unit gate and any local
-gate. The activity is the number of enabled flop-cycles in the window divided by the number of flops
-times the cycles of the window.
+A flop is enabled in a cycle in which its clock sees an edge. The activity is the number of enabled
+flop-cycles in the window divided by the number of flops times the cycles of the window.
 
-The flop bits per instance are taken from Yosys (``proc`` and ``flatten``) and sorted by the clock that
-drives them: the ungated clock, a unit clock, or a gate inside the unit (register and table rows, active
-table copies, the FFT history rows). The monitor counts the edges of every unit clock (``unit_clk`` of
-wci_top, from wci_pdm to wci_bil), and the ungated clock has an edge in every cycle. The local gates are
-not probed. The window contains no host write and no commit, which the check confirms, so the rows behind
-a gate inside a unit see no edge, except the FFT history, which writes one 20-bit row per sample. A second
-figure counts every gated row at the edges of its parent clock, as an upper bound.
+Every instance of ``wci_clock_gate`` in the design has an edge counter. ``dv/tb/wci_tb_gates.sv`` binds a
+probe into the wrapper, which counts the rising edges of ``gated_clk_o`` and registers its count under
+its hierarchical name. The unit gates of wci_top and every gate inside a unit are counted in the same
+way, 572 instances in the large build. The bench writes a GATES line with every count of its own
+processor at each mark and at the end of the run, so the two-processor bench logs the gates of each
+side in the folder of that side.
+
+The flops behind each gate are taken from Yosys after ``proc`` and ``flatten``. The slang frontend
+flattens while it reads, so a gate is found as the latch ``enable_latched`` of the wrapper and the AND
+that it drives, and a flop belongs to the gate whose output is its clock net. Flops on ``clk_i`` are
+enabled in every cycle. A flop on any other clock net fails the check. Each gate contributes its flops
+times its edges in the window, which is bounded by the GATES lines at the marks ``activity_start`` and
+``activity_end``. The check fails when a gate of the netlist has no counter, when a counter has no gate
+in the netlist, or when a field of a GATES line cannot be parsed.
+
+The window contains no host write and no commit, which the check confirms. Every row and table gate
+must then show no edge, with the exceptions below, whose counts follow from the samples of the window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gates
+     - Edges expected in the window
+   * - FFT history rows (128)
+     - One per sample in total, and the counts of any two rows differ by at most one
+   * - First half-band delay line of each microphone
+     - Four per sample, within four
+   * - Second half-band delay line of each microphone
+     - Two per sample, within two
+   * - Unit gates
+     - No expectation except wci_bil, see below
+   * - Every other row and table gate
+     - None
+
+``test-top-activity-row-write`` checks the opposite case. Its program writes the electrode map row of
+channel 5 twice, with the value it already holds, between the marks ``gates_start`` and ``gates_end``
+and commits nothing there. The expected edges are the writes that the program issues to each address
+between the marks. The written row must show exactly that many edges, and every other row and table
+gate, the other 21 electrode map rows among them, follows the rules of the table above.
 
 The flops of wci_bil are counted at the edges of its own gate, like those of the other units. When the
 program never writes the role word of the BIL block, the role stays off from reset and the check fails on
@@ -737,23 +773,23 @@ measures 80 ms in the suite. ``make activity-full`` measures the full 0.5 s outs
 binary of its own built without coverage. Its simulation of 32.6 million cycles took 435 and 472 s of CPU
 time in two runs, which is too long to run beside the other top-level simulations of ``make test``.
 
+The figures below are from the probed count. The flops behind row and table gates (14,118 of 25,514)
+add 0.004 % over 80 ms, almost all of it through the half-band delay lines.
+
 .. list-table::
    :header-rows: 1
 
    * - Window
      - Enabled flop-cycles
-     - Gated rows at their parent clock
      - Pulses per second per selected channel
      - Make target
    * - 80 ms
-     - 1.60 % of 25,449 flops
-     - 9.95 %
+     - 1.60 % of 25,514 flops
      - 949
      - ``test-top-activity``
    * - 0.5 s
-     - 1.60 % of 25,449 flops
-     - 9.95 %
-     - 941
+     - ACTFULL
+     - ACTPPS
      - ``activity-full``
 
 Gates-open runs
