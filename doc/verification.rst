@@ -770,8 +770,9 @@ The workload is the speech mix at hop 16, with 8 of 22 channels selected and a p
 (900 pulses per second) under every strategy. The check fails when another period is committed and
 reports the pulses per second per selected channel that reached the link. ``test-top-activity``
 measures 80 ms in the suite. ``make activity-full`` measures the full 0.5 s outside ``make test``, on a
-binary of its own built without coverage. Its simulation of 32.6 million cycles took 435 and 472 s of CPU
-time in two runs, which is too long to run beside the other top-level simulations of ``make test``.
+binary of its own built without coverage. Its simulation of 32.6 million cycles took 435, 472 and 405 s
+of CPU time in three runs, which is too long to run beside the other top-level simulations of
+``make test``.
 
 The figures below are from the probed count. The flops behind row and table gates (14,118 of 25,514)
 add 0.004 % over 80 ms, almost all of it through the half-band delay lines.
@@ -788,8 +789,8 @@ add 0.004 % over 80 ms, almost all of it through the half-band delay lines.
      - 949
      - ``test-top-activity``
    * - 0.5 s
-     - ACTFULL
-     - ACTPPS
+     - 1.60 % of 25,514 flops
+     - 941
      - ``activity-full``
 
 Gates-open runs
@@ -1414,7 +1415,10 @@ also fails when the follower is not locked before the measured window, loses loc
 the window, or has a frame interval in the window without a fine correction.
 
 The follower gave the figures below. The latency figures are from the runs of the Suite schedule, and
-the activity figures from later runs of ``make test-top-activity`` and ``make test-bil-activity``.
+the activity figures from later runs of ``make test-top-activity`` and ``make test-bil-activity``. The
+activity check of the follower passed in that run of ``test-bil-activity``, but the test failed, because
+the follower locked at cycle 1,760,888, after the window had started at cycle 901,425, and because the
+log check of wci_bil rejected the cfg lines of both sides (11 fields expected, 12 logged).
 
 .. list-table::
    :header-rows: 1
@@ -1428,15 +1432,15 @@ the activity figures from later runs of ``make test-top-activity`` and ``make te
      - 3,825 cycles, with 119 of the 575 sample periods of the window corrected by a cycle and the slots
        2,399 or 2,400 cycles after their boundaries
      - ``test-bil-latency``
-   * - Enabled flop-cycles over 80 ms (gated rows counted at their parent clock)
-     - 1.60 % (9.95 %)
-     - 1.62 % (9.97 %), with 265 of the 1,279 sample periods of the window corrected by a cycle
+   * - Enabled flop-cycles over 80 ms, probed at every clock gate
+     - 1.60 %
+     - 1.62 %, with 265 of the 1,279 sample periods of the window corrected by a cycle
      - ``test-bil-activity``
 
 In both tests the activity check counts wci_bil at the edges of its own gate. In test-top-activity the role
 is off and wci_bil had no edge in the window. The clock of the follower's wci_bil must have at least one
-edge for every sample period of the window, because it runs in every ``tick.sample`` cycle. It had 17.6
-edges per 1,000 cycles in the window, about 70 per sample period.
+edge for every sample period of the window, because it runs in every ``tick.sample`` cycle. It had 16.2
+edges per 1,000 cycles in the window, about 65 per sample period.
 
 Limits
 ------
