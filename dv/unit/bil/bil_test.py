@@ -7,6 +7,7 @@ processor. Every expected value comes from the reference model through dv/model/
 import functools
 import os
 import random
+import re
 import subprocess
 import sys
 
@@ -19,19 +20,47 @@ FIRST_BOUNDARY = 7 * SAMPLE + BOUNDARY_PHASE
 TX_DELAY_TICKS = 16
 SYNC_BITS = 8
 
-MODEL_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model")
+ROOT = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "..")
+MODEL_DIR = os.path.join(ROOT, "dv", "model")
 CHECKER = os.path.join(MODEL_DIR, "check_bil.py")
+PACKAGE = os.path.join(ROOT, "rtl", "pkg", "wci_bil_types.svh")
 
 sys.path.insert(0, MODEL_DIR)
 from wci_bil_model import encode as message  # noqa: E402
 
 
-def words(role=0, interval=1, offset=0, latency=0, lock_window=16, unlock_window=64,
-          kp_shift=6, ki_shift=12, lock_count=8, loss_count=16):
-    w0 = role | (interval << 8) | ((offset & 0xFFFF) << 16)
-    w1 = latency | (lock_window << 16) | (unlock_window << 24)
-    w2 = kp_shift | (ki_shift << 8) | (lock_count << 16) | (loss_count << 24)
-    return w0, w1, w2
+def reset_values():
+    """Field values of BIL_CFG_RESET, so that the defaults follow the register block."""
+    with open(PACKAGE) as handle:
+        text = handle.read()
+    body = re.search(r"BIL_CFG_RESET\s*=\s*'\{(.*?)\};", text, re.S).group(1)
+    values = {}
+    for name, literal in re.findall(r"(\w+)\s*:\s*([^,\s]+)", body):
+        if literal == "'0":
+            values[name] = 0
+            continue
+        match = re.fullmatch(r"\d+'s?d(\d+)", literal)
+        if not match:
+            raise SystemExit(f"cannot read the reset value {literal} of {name} in {PACKAGE}")
+        values[name] = int(match.group(1))
+    return values
+
+
+RESET = reset_values()
+FIELDS = ("role", "interval", "offset", "latency", "lock_window", "unlock_window", "kp_shift",
+          "ki_shift", "lock_count", "loss_count", "settle_window")
+
+
+def words(**fields):
+    unknown = set(fields) - set(FIELDS)
+    if unknown:
+        raise SystemExit(f"unknown bil fields {sorted(unknown)}")
+    f = {name: fields.get(name, RESET[name]) for name in FIELDS}
+    w0 = f["role"] | (f["interval"] << 8) | ((f["offset"] & 0xFFFF) << 16)
+    w1 = f["latency"] | (f["lock_window"] << 16) | (f["unlock_window"] << 24)
+    w2 = f["kp_shift"] | (f["ki_shift"] << 8) | (f["lock_count"] << 16) | (f["loss_count"] << 24)
+    w3 = f["settle_window"]
+    return w0, w1, w2, w3
 
 
 def placement(rng, ts, raw):
@@ -64,8 +93,8 @@ class Scenario:
         if hop is not None:
             self.hop = hop
         self.fields.update(fields)
-        w0, w1, w2 = words(**self.fields)
-        self.at(slot_ref, delta, f"cfg {w0:x} {w1:x} {w2:x} {self.hop:x}")
+        image = " ".join(f"{word:x}" for word in words(**self.fields))
+        self.at(slot_ref, delta, f"cfg {image} {self.hop:x}")
 
     def stim(self, slot_ref, delta, stimulating, lockout, asleep):
         self.at(slot_ref, delta, f"stim {stimulating:x} {lockout:x} {asleep:x}")

@@ -72,7 +72,7 @@ module tb_bil;
   typedef struct {
     longint t;
     item_kind_e kind;
-    int unsigned a[4];
+    int unsigned a[BIL_CFG_WORDS+1];
   } item_t;
 
   item_t timeline[$];
@@ -127,7 +127,7 @@ module tb_bil;
         case (kind)
           "cfg": begin
             item.kind = ITEM_CFG;
-            words = 4;
+            words = BIL_CFG_WORDS + 1;
           end
           "stim": begin
             item.kind = ITEM_STIM;
@@ -304,8 +304,10 @@ module tb_bil;
   task automatic apply(item_t item);
     case (item.kind)
       ITEM_CFG: begin
-        shadow = wci_bil_cfg_t'({item.a[2], item.a[1], item.a[0]});
-        shadow_hop = item.a[3][HOP_W-1:0];
+        logic [32*BIL_CFG_WORDS-1:0] image;
+        for (int k = 0; k < BIL_CFG_WORDS; k++) image[32*k+:32] = item.a[k];
+        shadow = wci_bil_cfg_t'(image);
+        shadow_hop = item.a[BIL_CFG_WORDS][HOP_W-1:0];
         commit_pending = 1'b1;
       end
       ITEM_STIM: begin
