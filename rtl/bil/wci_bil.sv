@@ -789,6 +789,11 @@ module wci_bil
   `WCI_COVER(coarse_c, steer_o.coarse, clk_i, rst_ni)
   `WCI_COVER(saturation_c, loop_q.step == BIL_STEP_PROPORTIONAL && sum_over, clk_i, rst_ni)
   `WCI_COVER(holdover_c, holdover && loop_q.freq != loop_q.integral, clk_i, rst_ni)
+  `WCI_COVER(holdover_saturated_c,
+             holdover && loop_q.integral != loop_q.freq
+             && (loop_q.freq == word_t'(WordLimit) || loop_q.freq == -word_t'(WordLimit)), clk_i,
+             rst_ni)
+  `WCI_COVER(settle_reject_c, decide_lock && in_window && !loop_q.settled, clk_i, rst_ni)
   `WCI_COVER(loss_c, loss, clk_i, rst_ni)
   `WCI_COVER(stale_c,
              judge && message_valid && follower && !message_role && hop_match && rx_stale_q, clk_i,

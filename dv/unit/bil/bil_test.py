@@ -2,8 +2,11 @@
 
 The generator only builds stimulus: commits, stimulation status and the bits of the other
 processor. Every expected value comes from the reference model through dv/model/check_bil.py.
+The swing and holdover_* scenarios are also checked, from their own log, for the case they were
+written for.
 """
 
+import bisect
 import functools
 import os
 import random
@@ -26,6 +29,7 @@ CHECKER = os.path.join(MODEL_DIR, "check_bil.py")
 PACKAGE = os.path.join(ROOT, "rtl", "pkg", "wci_bil_types.svh")
 
 sys.path.insert(0, MODEL_DIR)
+import wci_bil_model as model  # noqa: E402
 from wci_bil_model import encode as message  # noqa: E402
 
 
@@ -332,6 +336,50 @@ def build_holdover(build, name="holdover", **gains):
     return s
 
 
+def build_swing(build):
+    """A phase that swings through the lock window with the loop gains at their lowest, so each
+    error is set by the leader alone: every error is inside the lock window but moves by more
+    than the settle window, and no lock may follow. Then errors that move by exactly the settle
+    window at the edge of the lock window, which must lock."""
+    s = Scenario("swing", build)
+    hop = 8 if build == "large" else 4
+    peer = lock_setup(s, hop, offset=-40, latency=150, error=0, ppm=0.0, kp_shift=31,
+                      ki_shift=31)
+    peer.jitter = 0
+    base = peer.first_slot
+    pattern = [0, 3] * 4 + [8, 5] * 4 + [-3, 0] * 4 + [6, 8] * 8
+    for k, error in enumerate(pattern, 2):
+        peer.first_slot = base + error
+        peer.send(k)
+    s.finish(-1, round(peer.slot_cycle(len(pattern) + 4)))
+    return s
+
+
+def build_holdover_kept(build, name, jump):
+    """Lock on a leader 40 ppm away, so that the integral carries the drift. The last message
+    before a silence is jump cycles off, and the leader returns to its grid after it. W falls
+    back to the integral at the second slot without a message, and the first message after
+    the silence must start from that integral. Silences of 4 slots and of 12 slots, the second
+    beyond the loss count."""
+    s = Scenario(name, build)
+    hop = 8 if build == "large" else 4
+    peer = lock_setup(s, hop, offset=-40, latency=150, error=150, ppm=40.0)
+    k = 2
+    for silence in (4, 12):
+        for _ in range(100):
+            peer.send(k)
+            k += 1
+        peer.first_slot += jump
+        peer.send(k)
+        peer.first_slot -= jump
+        k += 1 + silence
+    for _ in range(80):
+        peer.send(k)
+        k += 1
+    s.finish(-1, round(peer.slot_cycle(k)) + 10000)
+    return s
+
+
 def build_conflict(build):
     """Valid messages with the own role and with another hop, at a follower and at a leader,
     and the peer record they leave."""
@@ -438,6 +486,115 @@ def build_edges(build):
     return s
 
 
+# checks that a scenario reached its case, from the observed log
+
+DECISION_CYCLES = 200
+WORD_LIMIT = 1 << 16
+
+
+class Observed:
+    """The unit's own log, with the steering messages the reference model found in it."""
+
+    def __init__(self, path):
+        self.results = model.replay(path)
+        self.lines = self.results.lines
+        self.problems = [text for _, text in self.results.failures[:3]]
+        if len(self.results.segments) != 1:
+            self.problems.append("a reset after the start of the log")
+        self.status = [(line.cycle, tuple(line.fields)) for line in self.lines if line.kind == "status"]
+        self.status_cycles = [cycle for cycle, _ in self.status]
+        self.cfg = [line for line in self.lines if line.kind == "cfg"]
+        self.messages = [cycle for cycle, _, _ in self.results.observations["steering"]]
+        self.errors = [error for _, _, error in self.results.observations["steering"]]
+        self.locks = [line.cycle for line in self.lines if line.kind == "event" and line.fields[0] == "lock"]
+
+    def state(self, cycle):
+        """Locked, phase error and W after the given cycle."""
+        index = bisect.bisect_right(self.status_cycles, cycle) - 1
+        return self.status[index][1] if index >= 0 else (0, 0, 0)
+
+    def setting(self, cycle, name):
+        value = None
+        for line in self.cfg:
+            if line.cycle <= cycle:
+                value = line.fields[model.CFG_FIELDS.index(name)]
+        return value
+
+    def holdovers(self):
+        """W changed in the cycle after a slot, with W before and after."""
+        found = []
+        for line in self.lines:
+            if line.kind != "slot":
+                continue
+            before = self.state(line.cycle)
+            after = self.state(line.cycle + 2)
+            if after[2] != before[2]:
+                found.append((line.cycle, before[2], after[2]))
+        return found
+
+    def integral_kept(self, cycle, held):
+        """The first steering message after cycle shows that it started from the integral held."""
+        later = [message for message in self.messages if message > cycle]
+        if not later:
+            return False, "no steering message after the holdover"
+        _, error, freq = self.state(later[0] + DECISION_CYCLES)
+        if abs(freq) >= WORD_LIMIT:
+            return False, f"W saturated at {freq} after the message in cycle {later[0]}"
+        integral = freq - ((error << 16) >> self.setting(later[0], "kp_shift"))
+        return integral == held, (f"the message in cycle {later[0]} (error {error}, W {freq}) "
+                                  f"started from the integral {integral}, held {held}")
+
+
+def reached_swing(log):
+    if not log.messages:
+        return False, "no steering message"
+    window = log.setting(log.messages[0], "lock_window")
+    settle = log.setting(log.messages[0], "settle_window")
+    count = log.setting(log.messages[0], "lock_count")
+    longest, run, start, best = 0, 0, 0, (0, 0)
+    previous = 0
+    for index, error in enumerate(log.errors):
+        if abs(error) <= window and abs(error - previous) > settle:
+            run += 1
+            if run == 1:
+                start = index
+            if run > longest:
+                longest, best = run, (start, index)
+        else:
+            run = 0
+        previous = error
+    if longest < count:
+        return False, f"{longest} swinging messages in the window, not {count}"
+    first, last = log.messages[best[0]], log.messages[best[1]] + DECISION_CYCLES
+    early = [cycle for cycle in log.locks if cycle <= last]
+    if early:
+        return False, f"lock in cycle {early[0]} during the swing from cycle {first} to {last}"
+    if not log.locks:
+        return False, "no lock once the errors settle"
+    return True, f"{longest} swinging messages without lock, then lock in cycle {log.locks[0]}"
+
+
+def reached_holdover(log, saturated):
+    notes = []
+    for cycle, before, held in log.holdovers():
+        if held == 0 or (saturated and abs(before) != WORD_LIMIT):
+            continue
+        kept, note = log.integral_kept(cycle, held)
+        notes.append(f"holdover in cycle {cycle} from W {before} to {held}: {note}")
+        if not kept:
+            return False, "; ".join(notes)
+    if not notes:
+        return False, "no holdover to a non-zero integral" + (" from a saturated W" if saturated else "")
+    return True, "; ".join(notes)
+
+
+REACHED = {
+    "swing": reached_swing,
+    "holdover_integral": functools.partial(reached_holdover, saturated=False),
+    "holdover_saturated": functools.partial(reached_holdover, saturated=True),
+}
+
+
 BUILDERS = {
     "rx_errors": build_rx_errors,
     "wrap": build_wrap,
@@ -449,6 +606,11 @@ BUILDERS = {
     "lock_reset_gains": functools.partial(build_lock, name="lock_reset_gains"),
     "saturation_reset_gains": functools.partial(build_saturation, name="saturation_reset_gains"),
     "holdover_reset_gains": functools.partial(build_holdover, name="holdover_reset_gains"),
+    "swing": build_swing,
+    # a last message inside the windows, and one beyond the unlock window that saturates W
+    "holdover_integral": functools.partial(build_holdover_kept, name="holdover_integral", jump=5),
+    "holdover_saturated": functools.partial(build_holdover_kept, name="holdover_saturated",
+                                            jump=150),
     "conflict": build_conflict,
     "sending": build_sending,
     "role_change": build_role_change,
@@ -471,6 +633,13 @@ def main():
     if result.returncode != 0:
         print(f"{case}: checker failed")
         sys.exit(1)
+    if case in REACHED:
+        log = Observed(out + ".obs")
+        reached, note = REACHED[case](log)
+        if log.problems or not reached:
+            print(f"{case}: case not reached: {'; '.join(log.problems + [note])}")
+            sys.exit(1)
+        print(f"{case}: reached: {note}")
     print(f"{case}: passed")
 
 
