@@ -227,6 +227,34 @@ module wci_bil_formal
     endcase
   endfunction
 
+  // error and settle window of the decision before the last one
+  logic decided_q;
+  logic signed [BIL_FREQ_W-1:0] phase_before_q;
+  logic [7:0] settle_q;
+  int swing;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decided_q      <= 1'b0;
+      phase_before_q <= '0;
+      settle_q       <= '0;
+    end else if (restart) begin
+      decided_q <= 1'b0;
+    end else if (u_dut.loop_q.step == BIL_STEP_ERROR) begin
+      decided_q      <= 1'b1;
+      phase_before_q <= u_dut.loop_q.phase;
+      settle_q       <= cfg_i.settle_window;
+    end
+  end
+
+  assign swing = int'($signed(u_dut.loop_q.phase)) - int'(phase_before_q);
+
+  // a decision inside the lock window that fails the settle test
+  logic settle_reject;
+
+  assign settle_reject = u_dut.loop_q.step == BIL_STEP_PROPORTIONAL && decided_q
+                      && !u_dut.loop_q.settled && u_dut.in_window;
+
   wci_bil_step_e step;
   logic [2:0] shift;
   logic [4:0] phase;
@@ -281,6 +309,22 @@ module wci_bil_formal
       end
       if (step == BIL_STEP_INTEGRAL) `CHECK(saturation_a, u_dut.saturated_q == saturated);
 
+      // settle test against the error of the decision before
+      if (decided_q) begin
+        `CHECK(settled_a,
+               u_dut.loop_q.settled == (swing <= int'(settle_q) && swing >= -int'(settle_q)));
+      end else begin
+        `CHECK(unsettled_a, !u_dut.loop_q.settled);
+      end
+      if (u_dut.loop_q.run != '0 && step < BIL_STEP_PROPORTIONAL) begin
+        `CHECK(run_settled_a, u_dut.loop_q.settled);
+      end
+      if (status.lock_event) begin
+        `CHECK(lock_rule_a,
+               u_dut.loop_q.settled && error <= int'(cfg_i.lock_window)
+               && error >= -int'(cfg_i.lock_window));
+      end
+
       // receiver around a decision
       if (u_dut.burst_q.open) `CHECK(rx_count_a, u_dut.burst_q.count != '0);
       if (u_dut.burst_q.open && u_dut.burst_q.count >= 6'(BIL_SYNC_BITS)) begin
@@ -309,6 +353,7 @@ module wci_bil_formal
       lengthen_c : cover (steer.fine && steer.lengthen);
       shorten_c : cover (steer.fine && !steer.lengthen);
       saturated_c : cover (step == BIL_STEP_INTEGRAL && saturated);
+      settle_reject_c : cover (settle_reject);
     end
   end
 

@@ -10,6 +10,7 @@ module wci_bil_sva
     input logic            [     HOP_W-1:0] hop_i,
     input logic            [           1:0] role_i,
     input logic            [           4:0] kp_shift_i,
+    input logic            [           7:0] lock_window_i,
     input wci_steer_t                       steer_i,
     input wci_bil_status_t                  status_i,
     input logic                             bin_tx_i,
@@ -105,6 +106,10 @@ module wci_bil_sva
   `WCI_ASSERT(leader_idle_a,
               role_q == BIL_ROLE_FOLLOWER || (status_i.freq == '0 && !status_i.locked), clk_i,
               rst_ni)
+  `WCI_ASSERT(
+      lock_window_a,
+      !status_i.lock_event || (error <= int'(lock_window_i) && error >= -int'(lock_window_i)),
+      clk_i, rst_ni)
   `WCI_ASSERT(integral_frozen_a, integral_i == integral_q || restart_q || !saturated_q, clk_i,
               rst_ni)
 
@@ -121,17 +126,18 @@ module wci_bil_sva
 endmodule
 
 bind wci_bil wci_bil_sva u_bil_sva (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .sample_i    (tick_i.sample),
-    .commit_i    (tick_i.commit),
-    .hop_i       (tick_i.hop),
-    .role_i      (cfg_i.role),
-    .kp_shift_i  (cfg_i.kp_shift),
-    .steer_i     (steer_o),
-    .status_i    (status_o),
-    .bin_tx_i    (bin_tx_o),
-    .bin_active_i(bin_active_o),
-    .busy_i      (busy_o),
-    .integral_i  (loop_q.integral)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .sample_i     (tick_i.sample),
+    .commit_i     (tick_i.commit),
+    .hop_i        (tick_i.hop),
+    .role_i       (cfg_i.role),
+    .kp_shift_i   (cfg_i.kp_shift),
+    .lock_window_i(cfg_i.lock_window),
+    .steer_i      (steer_o),
+    .status_i     (status_o),
+    .bin_tx_i     (bin_tx_o),
+    .bin_active_i (bin_active_o),
+    .busy_i       (busy_o),
+    .integral_i   (loop_q.integral)
 );

@@ -782,6 +782,9 @@ module wci_bil
       !active_before_q || bin_active_o || restart_before_q || active_ticks_q == 7'(BIL_MESSAGE_BITS),
       clk_i, rst_ni)
   `WCI_ASSERT(active_bound_a, active_ticks_q <= 7'(BIL_MESSAGE_BITS), clk_i, rst_ni)
+  // W at either end of its range
+  logic freq_limit;
+  assign freq_limit = loop_q.freq == word_t'(WordLimit) || loop_q.freq == -word_t'(WordLimit);
 `endif
 
   `WCI_COVER(lock_c, status_o.lock_event, clk_i, rst_ni)
@@ -789,9 +792,7 @@ module wci_bil
   `WCI_COVER(coarse_c, steer_o.coarse, clk_i, rst_ni)
   `WCI_COVER(saturation_c, loop_q.step == BIL_STEP_PROPORTIONAL && sum_over, clk_i, rst_ni)
   `WCI_COVER(holdover_c, holdover && loop_q.freq != loop_q.integral, clk_i, rst_ni)
-  `WCI_COVER(holdover_saturated_c,
-             holdover && loop_q.integral != loop_q.freq
-             && (loop_q.freq == word_t'(WordLimit) || loop_q.freq == -word_t'(WordLimit)), clk_i,
+  `WCI_COVER(holdover_saturated_c, holdover && freq_limit && loop_q.integral != loop_q.freq, clk_i,
              rst_ni)
   `WCI_COVER(settle_reject_c, decide_lock && in_window && !loop_q.settled, clk_i, rst_ni)
   `WCI_COVER(loss_c, loss, clk_i, rst_ni)
