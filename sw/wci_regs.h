@@ -356,7 +356,7 @@
 
 /* bil block */
 #define WCI_BIL_BASE 0x0280u
-#define WCI_BIL_WORDS 3u
+#define WCI_BIL_WORDS 4u
 #define WCI_BIL_ROLE_WORD 0u
 #define WCI_BIL_ROLE_SHIFT 0u
 #define WCI_BIL_ROLE_MASK 0x00000003u
@@ -390,6 +390,9 @@
 #define WCI_BIL_LOSS_COUNT_WORD 2u
 #define WCI_BIL_LOSS_COUNT_SHIFT 24u
 #define WCI_BIL_LOSS_COUNT_MASK 0xFF000000u
+#define WCI_BIL_SETTLE_WINDOW_WORD 3u
+#define WCI_BIL_SETTLE_WINDOW_SHIFT 0u
+#define WCI_BIL_SETTLE_WINDOW_MASK 0x000000FFu
 
 /* tables, one 32-bit word every 4 bytes */
 #define WCI_TABLE_ENV 0x1000u
