@@ -86,7 +86,7 @@ which changes only at a commit.
    * - 1
      - 23:16
      - lock_window
-     - 16
+     - 8
      - Largest phase error in cycles that counts toward lock
    * - 1
      - 31:24
@@ -101,20 +101,36 @@ which changes only at a commit.
    * - 2
      - 12:8
      - ki_shift
-     - 12
+     - 10
      - Integral gain shift
    * - 2
      - 23:16
      - lock_count
-     - 8
-     - Consecutive errors within lock_window that declare lock (0 acts as 1)
+     - 12
+     - Consecutive steering messages within both windows that declare lock (0 acts as 1)
    * - 2
      - 31:24
      - loss_count
-     - 16
+     - 8
      - Slots without a steering message that lose lock (0 acts as 1)
-   * - 0, 2
-     - 7:2 and 7:5, 15:13
+   * - 3
+     - 7:0
+     - settle_window
+     - 2
+     - Largest change in cycles of the phase error from the previous steering message that counts
+       toward lock
+   * - 0
+     - 7:2
+     - reserved
+     - 0
+     - Ignored
+   * - 2
+     - 7:5, 15:13
+     - reserved
+     - 0
+     - Ignored
+   * - 3
+     - 31:8
      - reserved
      - 0
      - Ignored
@@ -180,9 +196,9 @@ The message opportunities are the slots at which a countdown from interval - 1 r
 countdown starts at zero at the first slot after the role is set, so that slot is an opportunity. At an
 opportunity a message is sent, except in these cases:
 
-* The follower is unlocked, and the previous opportunity sent a message. So an unlocked follower sends
-  at every second opportunity only, and it hears the leader in the opportunities between whatever the
-  phase of the two grids.
+* The follower is unlocked, and the previous opportunity sent a message. An unlocked follower therefore
+  sends at most every other opportunity, so its own message cannot hide every leader message from a
+  half-duplex radio, whatever the phase of the two grids.
 * The previous message is still waiting for its start tick or being sent, up to and including the
   cycle of the tick that starts its last bit. The opportunity is then skipped.
 
@@ -249,8 +265,11 @@ For each steering message, at the tick that closes its burst:
 2. Otherwise, with p = (e x 65536) >> kp_shift and u = I + p, the loop is saturated when |u| > 65,536.
    W becomes u clamped. Only when the loop is not saturated, I becomes I + ((e x 65536) >> ki_shift),
    clamped. So the integral is frozen while the loop is saturated.
-3. In case 2, when |e| <= lock_window the run count is incremented (saturating at 255), otherwise it is
-   cleared. An unlocked unit whose run count reaches lock_count becomes locked and gives ``lock_event``.
+3. In case 2, the run count is incremented (saturating at 255) when |e| <= lock_window and
+   |e - e_prev| <= settle_window, where e_prev is the error of the previous steering message as held in
+   BIL_PHASE. e_prev is 0 after reset or a role change, and it is also the error of a message that asked
+   for a coarse step. Otherwise the run count is cleared. A phase that still swings through the lock
+   window therefore does not lock. An unlocked unit whose run count reaches lock_count becomes locked and gives ``lock_event``.
    A locked unit with |e| > unlock_window becomes unlocked, clears the run count and gives
    ``unlock_event``.
 
@@ -315,8 +334,10 @@ Errors
      - BIL_CONFLICT interrupt, missing for the loss of lock
    * - Valid message with another hop
      - BIL_MISMATCH interrupt, missing for the loss of lock
+   * - Phase error within lock_window that moves by more than settle_window from the previous one
+     - Run count cleared, no lock
    * - No steering message for interval + 1 slots
-     - Holdover, W = I
+     - Holdover, W = I with I unchanged, also when W was saturated
    * - No steering message for loss_count slots, or |e| > unlock_window while locked
      - Unlocked, BIL_UNLOCK interrupt, coarse steps allowed again
    * - Reset of the leader

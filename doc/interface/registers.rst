@@ -487,7 +487,7 @@ block are given in the unit's section, and the CTL block below.
    * - 12
      - BIL
      - 0x0280
-     - 3
+     - 4
 
 Each word has a shadow copy and a committed copy, both reset to the block's reset value. The host writes
 and reads the shadow copy. The unit sees only the committed copy, which changes only in a ``tick.commit``
