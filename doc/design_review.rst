@@ -3,8 +3,8 @@ Design review
 
 The architecture was reviewed before design work from the requirements and the plan alone. Concrete
 cases were worked through it, and only the faults that a case could show were reported. A second review of
-the plan added five cases, a later review of the wci_stim record path four more, and a review of bilateral
-synchronization five more. Every case below
+the plan added five cases, a later review of the wci_stim record path four more, a review of bilateral
+synchronization five more, and a later review of the bilateral lock and holdover three more. Every case below
 held for the plan as it was then, and the plan and the specification were changed as stated. The last
 column names the test or run that covers the case, or says that none exists yet.
 
@@ -200,3 +200,47 @@ and the unit specifications by working cases through it.
      - Such a message counts as missing for the loss of lock.
      - ``test-bil-hop-one-side`` (mismatch status and interrupt, unlock after the loss count),
        ``test-bil`` (holdover)
+
+Bilateral lock and holdover
+===========================
+
+A later review of bilateral synchronization worked cases of lock and holdover through the loop at hop 8
+and hop 32 with crystals up to 100 ppm apart.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - At hop 8 with crystals 100 ppm apart and ten slots without messages two slots after lock, the lock
+       window was met while the phase still swung through it. Holdover then fell back to an integral far
+       from the drift, and the slots drifted 46.1 cycles against a bound of 32.
+     - high
+     - A message counts towards lock only when its error is within the lock window and within the settle
+       window of the previous error. The reset gains, windows and counts are chosen so that the integral
+       carries the drift at lock, and the specification derives the holdover bound.
+     - ``test-bil-holdover-100ppm``, ``test-bil-holdover-at-lock``, ``test-bil-sweep`` and
+       ``make bil-sweep``, ``test-bil`` (swing: errors inside the lock window that move by more than
+       the settle window do not lock, and errors that move by exactly the settle window do), the
+       ``wci_bil`` proof of the settle test and the lock rule
+   * - Holding the last frequency word with its proportional term, and loading the integral from it,
+       fails in two ways. A single lost message during the slew loads the integral with the clamped one
+       cycle per sample against a drift of 0.4, which overshoots by about 113 cycles and locks near 385 ms
+       at hop 32. At hop 32 with Kp = 2^-7, a held proportional term on a 12-cycle error ends a 16-slot
+       holdover at -36 cycles.
+     - high
+     - Holdover sets the frequency word to the integral and leaves the integral unchanged. The integral
+       is never loaded from the clamped word.
+     - ``test-bil-holdover-long-hop32`` and ``test-bil-slew-loss-hop32`` (run by ``make bil-full``,
+       outside ``make test``), ``test-bil`` (holdover_integral and holdover_saturated: the first message
+       after a holdover starts from the integral held, also when the word was saturated)
+   * - An unlocked follower that sends in every slot, half a frame after its own slot, is deaf to the
+       leader whenever the two messages meet in the half-duplex radio. At hop 4 this happens for about
+       one initial phase in five, and with equal crystals it never ends.
+     - medium
+     - An unlocked follower sends at most every other message opportunity, as the RTL already did, and
+       the specification states it.
+     - ``test-bil-overlap-lock``, ``test-bil-overlap-lock-100ppm``, ``test-bil`` (sending)
