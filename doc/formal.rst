@@ -374,6 +374,8 @@ of both requests and of the integral. The request properties compare ``steer_o``
      - W lies in -65,536 to 65,536 in every cycle.
    * - Leader
      - W is 0 and ``status_o.locked`` is low unless the role is follower.
+   * - Lock window
+     - ``status_o.lock_event`` comes only with \|e\| <= lock_window.
    * - Frozen integral
      - When the integral I changes other than at a role change, \|I + ((e x 65536) >> kp_shift)\| was
        at most 65,536 at full width in the cycle before, so I never moves while the loop is saturated.
@@ -391,6 +393,14 @@ stated on the unit's integral (``loop_q.integral``), read through a hierarchical
 computes the saturation itself, from e, ``kp_shift`` and I at full width. The unit limits the
 proportional term to 19 bits before the sum, so the property also shows that this limit never changes
 the saturation decision.
+
+The settle test is stated on the unit's loop state as well. The wrapper keeps e of the decision before
+the last one and the settle window in force at the last decision, both taken in the decision's error
+step, and it forgets them at reset and at a role change. The flag of the last decision
+(``loop_q.settled``) must be set exactly when the last e differs from the one before by at most that
+settle window, and it must be clear before the first decision after reset or a role change. The run count
+(``loop_q.run``) is non-zero outside the last two steps of a decision only with the flag set, so a message
+that fails the settle test always clears the run. At ``status_o.lock_event`` the flag is set as well.
 
 The coarse range together with the timebase proof bounds the step at a slot. The timebase carries the
 k of the accepted request, and a request has k below the hop, which the CTL block clamps to 32, so k
@@ -430,11 +440,13 @@ because a steering message is judged at least 3,000 cycles after reset even with
 sample period, and more than 30,000 after the first boundary of the timebase. The decision is idle and
 neither request is high in its first cycle, so the coarse request and the saturated decision follow a
 steering message judged in the trace. It reaches a lengthening and a shortening fine request at step
-2, a decision with the loop saturated at step 13 and a coarse request at step 17.
+2, a decision inside the lock window that fails the settle test at step 12, a decision with the loop
+saturated at step 13 and a coarse request at step 17.
 
 Left out: the message format and start tick on ``bin_tx_o``, the judgement of received bursts, the
 peer record and the conflict, mismatch and discard events of a valid message, the phase error against
-the timestamp, offset and latency, lock, holdover and loss of lock, the accumulator S behind the fine
+the timestamp, offset and latency, the run count against lock_count, holdover and loss of lock, the
+accumulator S behind the fine
 requests, and ``busy_o`` while a role is set. The proof shows when a request may come and what k it
 carries, not that a due correction is made. With the role off, the slot count since the last steering
 message and the position base of the unit still move at slots on the ungated clock, where the gated
@@ -442,7 +454,9 @@ unit gets no edge. The commit that sets a role resets both, so no output differs
 
 The properties also run as concurrent assertions in the bind module ``wci_bil_sva.sv``, which the
 wci_bil unit test compiles and which sees the gated clock of the unit there. The two-processor and
-top-level tests do not compile it.
+top-level tests do not compile it. The settle, run count and lock properties of the wrapper are not in
+the bind module, because they need the wrapper's copy of the error before, and only the lock window at
+``status_o.lock_event`` is checked there.
 
 The prove task was checked with a fault put into a copy of ``rtl/bil/wci_bil.sv``, one at a time, and
 every fault made it fail. Only the busy fault is reached in the base case (step 2), because every other
@@ -473,8 +487,18 @@ RTL is restructured even though the fault is still caught. The runs were made on
      - ``off_outputs_a``, ``restart_outputs_a``
    * - ``busy_o`` follows the sample, slot and link ticks with the role off
      - ``off_busy_a`` (base case)
+   * - The settle test ignores its lower bound
+     - ``settled_a``
+   * - A message that asked for a coarse step passes the settle test
+     - ``settled_a``
+   * - A message that asked for a coarse step does not update the held error
+     - ``settled_a``, ``divide_error_a``, ``divide_quotient_a``
+   * - The run count ignores the settle test
+     - ``run_settled_a``
+   * - The lock window admits lock_window + 1
+     - ``lock_rule_a``
 
-Last run from ``make formal-wci_bil``, beside other builds: prove passed in 4 s (k-induction, k = 4)
+Last run from ``make formal-wci_bil``, beside other builds: prove passed in 7 s (k-induction, k = 4)
 and cover in 3 s, the elapsed times that SymbiYosys reports.
 
 Concurrent assertions

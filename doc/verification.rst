@@ -1556,10 +1556,20 @@ state, and their coverage is merged with that of the top-level tests.
        short and long silences and messages that do not steer (holdover), valid messages with the own role
        or another hop (conflict), start ticks with the offset at both clamps, intervals above 1 and skipped
        opportunities (sending), role changes while a message is sent, a burst is open or a step is pending,
-       role 3 and a reset (role_change), and the edges of the burst and step rules (edges). The
-       scenarios commit the reset gains (shifts 6 and 12) unless they set their own, and lock,
-       saturation and holdover also run at those gains (lock_reset_gains, saturation_reset_gains,
-       holdover_reset_gains)
+       role 3 and a reset (role_change), and the edges of the burst and step rules (edges). Errors
+       inside the lock window that move by more than the settle window for more than lock_count
+       messages, then by exactly the settle window at the edge of the lock window, with both gain
+       shifts at 31 so that each error is set by the leader alone (swing). Holdover after lock at
+       40 ppm, from a last message inside the windows (holdover_integral) and from one beyond the
+       unlock window that saturates W (holdover_saturated), each followed by a short and a long
+       silence. The scenarios commit the reset values of the register package, read from it by
+       ``bil_test.py``, unless they set their own, and lock, saturation and holdover also run at the
+       reset gains (lock_reset_gains, saturation_reset_gains, holdover_reset_gains). Besides the
+       model check, ``bil_test.py`` fails swing unless its log shows a run of lock_count such
+       messages without a lock event and a lock event after it. It fails holdover_integral and
+       holdover_saturated unless a holdover moves W to a non-zero integral (from a saturated W in
+       holdover_saturated), and the first steering message after it shows, from its logged error and
+       W and kp_shift, that it started from that integral
 
 The wci_stim testbench drives ``timebase_i``, lengthens the slot interval of a step by its coarse samples
 and holds or skips cycle 2001 of a corrected sample period. The handoff cycles of the frames that wci_link
