@@ -7,6 +7,7 @@ import json
 import math
 import os
 import random
+import re
 import shutil
 import sys
 
@@ -21,10 +22,46 @@ LATENCY_CYCLES = 13
 LOCK_TARGET_MS = 300
 ERROR_TARGET_CYCLES = 32
 
-RESET_CFG = {"role": 0, "interval": 1, "offset": 0, "latency": 0, "lock_window": 16, "unlock_window": 64,
-             "kp_shift": 6, "ki_shift": 12, "lock_count": 8, "loss_count": 16, "hop": 8}
 CFG_ORDER = ("role", "interval", "offset", "latency", "lock_window", "unlock_window", "kp_shift", "ki_shift",
-             "lock_count", "loss_count", "hop")
+             "lock_count", "loss_count", "settle_window", "hop")
+
+
+def package_reset():
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "rtl", "pkg", "wci_bil_types.svh")
+    with open(path) as handle:
+        text = handle.read()
+    body = re.search(r"BIL_CFG_RESET\s*=\s*'\{(.*?)\};", text, re.S).group(1)
+    values = {}
+    for field, literal in re.findall(r"(\w+)\s*:\s*([^,\s]+)", body):
+        if field.startswith("reserved"):
+            continue
+        number = re.fullmatch(r"(?:\d+)?'s?d(\d+)|(\d+)", literal.strip())
+        if number is None:
+            raise ValueError("cannot read the reset value %s of %s" % (literal, field))
+        values[field] = int(number.group(1) or number.group(2))
+    missing = set(CFG_ORDER) - set(values) - {"hop"}
+    if missing:
+        raise ValueError("no reset value for %s" % ", ".join(sorted(missing)))
+    values["hop"] = 8
+    return values
+
+
+RESET_CFG = package_reset()
+
+# loop settings per hop range, which keep the loop gains per slot about equal
+LOOP_SETTINGS = (
+    (4, 5, {"kp_shift": 5, "ki_shift": 9}),
+    (6, 11, {"kp_shift": 6, "ki_shift": 10}),
+    (12, 32, {"kp_shift": 7, "ki_shift": 11}),
+)
+LOOP_COMMON = {"lock_window": 8, "settle_window": 2, "lock_count": 12, "loss_count": 8, "unlock_window": 64}
+
+
+def loop_settings(hop):
+    for low, high, values in LOOP_SETTINGS:
+        if low <= hop <= high:
+            return dict(LOOP_COMMON, **values)
+    raise ValueError("no loop setting for hop %d" % hop)
 
 # cycle numbers c of one sample period, indexed by the cycle within the period
 PERIOD_TABLE = {
@@ -114,6 +151,11 @@ class Processor:
         self.active = False
         self.peer = None
         self.locks = []
+        self.record = simulation.setup.get("record", True)
+        self.slot_log = []
+        self.steered = 0
+        self.drop = 0
+        self.dropped = 0
 
     # clock and log
     def time_of(self, cycle):
@@ -123,16 +165,18 @@ class Processor:
         return math.floor((time - self.origin) / self.clock) + 1
 
     def log(self, cycle, kind, *fields):
+        if not self.record:
+            return
         self.lines.append((cycle, len(self.lines), "%d %d %s%s" % (
             cycle, round(self.time_of(cycle)), kind, "".join(" " + str(field) for field in fields))))
 
+    # a bound method and its arguments instead of a closure, so that a deep copy of the simulation runs on
     def at(self, cycle, priority, action, *args):
-        epoch = self.epoch
+        self.simulation.at(self.time_of(cycle), priority, self.guarded, self.epoch, action, args)
 
-        def guarded():
-            if self.epoch == epoch:
-                action(*args)
-        self.simulation.at(self.time_of(cycle), priority, guarded)
+    def guarded(self, epoch, action, args):
+        if self.epoch == epoch:
+            action(*args)
 
     # reset
     def hold_reset(self, time):
@@ -236,6 +280,7 @@ class Processor:
         self.logged_slot = True
         self.since_slot = 0
         self.bil_slot(cycle, carried)
+        self.slot_log.append((self.time_of(cycle), self.locked))
 
     # the bil unit
     def role(self):
@@ -265,6 +310,8 @@ class Processor:
         self.publish(cycle + self.delay(0, 24, cycle))
 
     def publish(self, cycle):
+        if not self.record:
+            return
         self.status_log.append((cycle, (self.locked, self.phase, self.word), False))
         self.peer_log.append((cycle, self.peer, False))
 
@@ -359,7 +406,10 @@ class Processor:
         if message is not self.sending:
             return
         message["position"] = self.position_of(cycle)
-        message["lost"] = self.simulation.disturbed("loss", self.name, self.time_of(cycle))
+        message["lost"] = self.simulation.disturbed("loss", self.name, self.time_of(cycle)) or self.drop > 0
+        if self.drop > 0:
+            self.drop -= 1
+            self.dropped += 1
         self.active = True
 
     def tx_bit(self, message, cycle, bit):
@@ -441,8 +491,10 @@ class Processor:
         error = (burst["stamp"] - expected) % cycles
         if error >= cycles // 2:
             error -= cycles
+        swing = abs(error - self.phase)
         self.phase = error
         self.missing = 0
+        self.steered += 1
         self.simulation.steering.setdefault(self.name, (burst["last_time"], error))
         if not self.locked and abs(error) > 2000:
             whole = error if error >= 0 else error + cycles
@@ -457,7 +509,7 @@ class Processor:
         self.word = limit(wanted)
         if -65536 <= wanted <= 65536:
             self.integral = limit(self.integral + floor_shift(error * 65536, self.cfg["ki_shift"]))
-        inside = abs(error) <= self.cfg["lock_window"]
+        inside = abs(error) <= self.cfg["lock_window"] and swing <= self.cfg["settle_window"]
         self.run_count = min(255, self.run_count + 1) if inside else 0
         if self.locked:
             if abs(error) > self.cfg["unlock_window"]:
@@ -501,6 +553,24 @@ class Processor:
 
 
 def simulate(setup, folder, stop_at_lock=False, stop=None, hook=None):
+    simulation = build(setup)
+    follower = simulation.sides[setup["follower"]] if setup.get("follower") else None
+    if stop_at_lock and follower:
+        stop = lambda: bool(follower.locks)  # noqa: E731
+    if hook is not None:
+        hook(simulation)
+    simulation.run(setup["end_ps"], stop)
+    os.makedirs(folder, exist_ok=True)
+    for name, side in simulation.sides.items():
+        side.write(os.path.join(folder, "%s.bil.log" % name))
+    test = {key: setup[key] for key in ("name", "build", "leader", "roles", "clock_ps", "hop", "offset_ticks",
+                                        "latency_cycles", "radio_latency_ps", "disturbances", "expect")}
+    with open(os.path.join(folder, "test.json"), "w") as handle:
+        json.dump(test, handle, indent=2)
+    return simulation
+
+
+def build(setup):
     simulation = Simulation(setup)
     simulation.valid = {}
     simulation.steering = {}
@@ -528,19 +598,6 @@ def simulate(setup, folder, stop_at_lock=False, stop=None, hook=None):
             simulation.at(entry["at_ps"] + entry["length_ps"], 0, side.release, entry["at_ps"] + entry["length_ps"])
         elif entry["kind"] == "hop":
             simulation.at(entry["at_ps"], 0, side.commit, {"hop": entry["hop"]})
-    follower = simulation.sides[setup["follower"]] if setup.get("follower") else None
-    if stop_at_lock and follower:
-        stop = lambda: bool(follower.locks)  # noqa: E731
-    if hook is not None:
-        hook(simulation)
-    simulation.run(setup["end_ps"], stop)
-    os.makedirs(folder, exist_ok=True)
-    for name, side in simulation.sides.items():
-        side.write(os.path.join(folder, "%s.bil.log" % name))
-    test = {key: setup[key] for key in ("name", "build", "leader", "roles", "clock_ps", "hop", "offset_ticks",
-                                        "latency_cycles", "radio_latency_ps", "disturbances", "expect")}
-    with open(os.path.join(folder, "test.json"), "w") as handle:
-        json.dump(test, handle, indent=2)
     return simulation
 
 
@@ -844,10 +901,9 @@ def mutants(folders, root, outcome):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
-    parser.add_argument("--kp-shift", type=int, default=RESET_CFG["kp_shift"])
-    parser.add_argument("--ki-shift", type=int, default=RESET_CFG["ki_shift"])
+    parser.add_argument("--kp-shift", type=int)
+    parser.add_argument("--ki-shift", type=int)
     args = parser.parse_args()
-    gains = {"kp_shift": args.kp_shift, "ki_shift": args.ki_shift}
     if os.path.isdir(args.out):
         shutil.rmtree(args.out)
     os.makedirs(args.out)
@@ -855,6 +911,12 @@ def main():
     coding(outcome)
     folders = []
     for hop in (4, 32):
+        gains = loop_settings(hop)
+        if args.kp_shift is not None:
+            gains["kp_shift"] = args.kp_shift
+        if args.ki_shift is not None:
+            gains["ki_shift"] = args.ki_shift
+        print("hop %d: %s" % (hop, " ".join("%s %d" % item for item in sorted(gains.items()))))
         chosen = sweep(hop, args.out, gains, outcome)
         for trial, label in zip(chosen, ("slowest", "widest")):
             folders.append(lock_case(hop, trial, label, args.out, gains, outcome))
@@ -863,7 +925,6 @@ def main():
     folders.append(scenario_conflict(args.out, outcome))
     folders.append(scenario_hop_change(args.out, outcome))
     mutants(folders, args.out, outcome)
-    print("kp_shift %d, ki_shift %d" % (args.kp_shift, args.ki_shift))
     for text in outcome.figures:
         print("FIGURE %s" % text)
     for group in ("model", "target"):
