@@ -222,7 +222,7 @@ def main():
             abs(widest["worst"]), widest["drift"], widest["label"], widest["worst_case"]))
     print("%d cases, %d failed, %.1f s with %d processes" % (len(results), failures, time.time() - started,
                                                             min(3, args.processes)))
-    print("%s bil-sweep" % ("FAIL" if failures else "PASS"))
+    print("%s %s" % ("FAIL" if failures else "PASS", "test-bil-sweep" if args.short else "bil-sweep"))
     sys.exit(1 if failures else 0)
 
 

@@ -700,7 +700,7 @@ def lock_case(hop, trial, label, root, gains, outcome):
     name = "bil-lock-hop%d-%s" % (hop, label)
     folder = os.path.join(root, name)
     expect = {"lock_within_ms": LOCK_TARGET_MS, "locked_error_cycles": ERROR_TARGET_CYCLES, "stays_locked": True,
-              "no_events": {"a": ["conflict", "mismatch", "discard"], "b": ["conflict", "mismatch", "discard"]}}
+              "no_events": {"a": ["conflict", "mismatch", "discard"], "b": ["conflict", "mismatch"]}}
     setup = lock_setup(name, hop, trial["delay"], 440, expect)
     setup["cfg"] = {"b": gains}
     holder = {}
@@ -723,6 +723,13 @@ def lock_case(hop, trial, label, root, gains, outcome):
                   "%s: locked %s ms after the first valid message, target %d ms"
                   % (name, "%.2f" % lock if lock is not None else "never", LOCK_TARGET_MS), "target")
     outcome.check(not pair.failures, "%s: expectations of test.json (lock, slot error, stays locked)" % name, "target")
+
+    # a leader message that straddles the commit of the follower role arrives cut and is rightly discarded
+    if follower is not None:
+        slots = [line.cycle for line in follower.lines if line.kind == "slot"]
+        late = [line for line in check_bil.events_of(follower, "discard") if slots and line.cycle > slots[0]]
+        outcome.check(bool(slots) and not late, "%s: no discard at the follower after its first slot (%d before it)"
+                      % (name, len(check_bil.events_of(follower, "discard")) - len(late)), "target")
     if lock is not None:
         outcome.figure("hop %d, %s initial phase (follower released %.1f ns late): lock %.2f ms after the first "
                        "valid message" % (hop, label, trial["delay"] / 1000, lock))
