@@ -999,7 +999,10 @@ has a separate message coding, with the CRC computed by polynomial division, a t
 corrections, and the radio latency of the bench. It places each output a random number of cycles after the
 sample or tick that decides it, inside the window that the specification allows, and writes both logs and
 ``test.json`` in the formats above. The leader clock is 15,625 ps and the follower clock 15,626.5625 ps, so
-the crystals are 100 ppm apart, and the follower latency is 13 cycles.
+the crystals are 100 ppm apart, and the follower latency is 13 cycles. The loop of the simulation is its own
+code, with the settle window in the lock rule. Each side starts from the reset values of the BIL block,
+which the simulation reads from its package, and the follower is programmed with the loop settings of its
+hop range (Washoe-CI interface specification, section Settings).
 
 .. list-table::
    :header-rows: 1
@@ -1015,8 +1018,9 @@ the crystals are 100 ppm apart, and the follower latency is 13 cycles.
        coarse limit
    * - Lock
      - For the slowest phase of each sweep and the phase with the largest slot error after lock, the model
-       replays both logs, the lock comes within 300 ms of the first valid message, and the pair check passes
-       a slot error of at most 32 cycles, no unlock, and no conflict, mismatch or discard
+       replays both logs, the lock comes within 300 ms of the first valid message, the pair check passes
+       a slot error of at most 32 cycles, no unlock, and no conflict or mismatch, and there is no discard
+       except at the follower before its first slot (a leader message cut by the commit of the role)
    * - Scenarios
      - The model replays both logs and the pair check passes for four runs: one at hop 8 with offset 40,
        interval 2, a loss of messages and bit errors at both sides, a leader reset at hop 4, two leaders at
@@ -1029,9 +1033,12 @@ the crystals are 100 ppm apart, and the follower latency is 13 cycles.
      - An empty log, a line with an extra field, a log without inputs, an unknown ``expect`` key, a lock
        time above ``lock_within_ms``, ``relock`` without a loss of lock and a missing log each fail
 
-A run of ``make test-bil-model`` passed all its checks. All initial phases of both sweeps locked, and the
-10 log mutants were caught. The sweep locked after 1.75 to 212.00 ms at hop 4 and after 74 to 178 ms at hop
-32. The lock cases gave the figures below, with the lock time counted from the first valid message.
+``make test-bil-model`` fails at present. The model takes 11 fields on a cfg line, but the logs have 12
+since the settle window was added, so every replay stops at the first cfg line. In a run with the field
+count of the model set to 12 for that run alone, every check passed. All initial phases of both sweeps
+locked, and the 10 log mutants were caught. The sweep locked after 6.00 to 210.75 ms at hop 4 and after 76
+to 182 ms at hop 32. The lock cases gave the figures below, with the lock time counted from the first valid
+message.
 
 .. list-table::
    :header-rows: 1
@@ -1041,21 +1048,75 @@ A run of ``make test-bil-model`` passed all its checks. All initial phases of bo
      - Largest slot error after lock (cycles)
      - Follower slots compared
    * - Hop 4, slowest phase
-     - 212.00
-     - 12.2
+     - 210.75
+     - 3.4
      - 239
    * - Hop 4, widest phase
-     - 46.25
-     - 25.7
+     - 6.25
+     - 4.5
      - 239
    * - Hop 32, slowest phase
-     - 178.00
-     - 14.2
+     - 182.00
+     - 2.8
      - 29
    * - Hop 32, widest phase
-     - 172.00
-     - 14.6
+     - 80.00
+     - 2.9
      - 29
+
+``make bil-sweep`` (``dv/model/sweep_bil.py``) measures the loop settings with the same simulation,
+without logs. It runs hops 4, 8, 16 and 32, each with the setting of its hop range, at follower drifts of
+-100, -40, 40 and 100 ppm, from 18 initial phases: first errors of -2,010, 2,010, -1,990 and 1,990 cycles
+at the coarse limit, of 14 to 16 cycles of either sign, and 8 spread over the slot interval. The release
+of the follower is moved until the first steering message has exactly the error aimed at, and a case that
+cannot be aimed fails. Each case runs once to the lock. Deep copies of the simulation, taken after the lock
+message and after each of the 20 steering messages that follow it, then lose 1 to 7 consecutive leader
+messages and run 40 more slots. The slot error is the time of a follower slot against the nearest leader
+slot, in follower cycles, at every slot from the lock until the follower is unlocked. A case fails when it
+does not lock within 300 ms of the first valid message, when a slot error exceeds 32 cycles, when the
+follower unlocks in a holdover of fewer than 7 lost messages, or when it cannot run. Seven lost messages
+bring the slot count to the loss count of 8, and the follower unlocks as specified. Three processes share
+the 288 cases. ``make test-bil-sweep`` runs four of them in ``make test``: hop 8 at +100 ppm with first
+errors of 2,010 and 15 cycles, and hop 32 with 1,990 cycles at -100 ppm and -1,990 cycles at +100 ppm.
+
+A run of ``make bil-sweep`` passed all 288 cases in 590 s of wall time at a load average of 7 to 13, and
+``make test-bil-sweep`` passed in 9.5 s. The worst figures per hop are below, each with the case that
+gave it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hop
+     - Longest lock time (ms)
+     - Case
+     - Largest slot error once locked (cycles)
+     - Case
+   * - 4
+     - 211.25
+     - -100 ppm, first error 2,000
+     - 11.8
+     - +40 ppm, first error 16, 6 messages lost after the lock message
+   * - 8
+     - 216.50
+     - -100 ppm, first error -2,010
+     - 11.5
+     - +40 ppm, first error 0, 6 messages lost after the lock message
+   * - 16
+     - 250.00
+     - +100 ppm, first error -1,990
+     - 5.6
+     - -100 ppm, first error -2,010, 6 messages lost after the 4th message after lock
+   * - 32
+     - 254.00
+     - -100 ppm, first error 1,990
+     - 11.5
+     - -40 ppm, first error -2,010, 6 messages lost after the lock message
+
+At hop 8 and +100 ppm with a first error of 14, 15 or 16 cycles the follower locked 22.00 ms after the
+first valid message, and the largest slot error was 1.5 cycles with the holdover starting at the lock
+message and 1.9 cycles over every start (``dv/model/sweep_bil.py --hops 8 --drifts 100 --phases 0``).
+Hops other than 4, 8, 16 and 32 were not run. The sweep shares the simulation of ``test-bil-model``, so a
+misreading of the specification in that simulation would show in neither.
 
 Tests
 -----

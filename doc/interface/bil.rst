@@ -278,6 +278,95 @@ slot that ends the lengthened interval, which carries k (``timebase.coarse``). A
 timestamp in that time was measured on the old grid and is not used. A timestamp in the cycle of the
 slot that carries k is on the new grid (position 0) and counts as not pending. It is not counted as discarded.
 
+Settings
+~~~~~~~~
+
+Let d be the drift of the follower's grid against the leader's in cycles per sample and
+Kp = 2^-kp_shift cycles per sample per cycle of error. In the settled loop the phase stands still, so
+W = I + Kp x e = d and the error is e = (d - I) / Kp. A lock declared on errors within the lock window w
+therefore leaves an integral error |d - I| of at most Kp x w. In a holdover W = I, so the grid moves by
+d - I per sample, and a holdover of L samples (slots x hop) adds at most L x Kp x w to the slot error.
+The bound holds only when the loop has settled. While the error passes through the lock window on its
+way to zero, |d - I| can be far above Kp x w, and successive errors then differ by more than the settle
+window, which clears the run.
+
+The loop gains per slot are hop x 2^-kp_shift and hop x 2^-ki_shift, so one pair of shifts cannot serve
+every hop. The settings below keep the proportional gain per slot between 0.09 and 0.25 and the damping of
+the linear loop between 0.6 and 1.0 at every hop. The reset values are the row that holds the reset
+hop 8. Software must program the row of the hop in use, in the same commit as a hop change that leaves
+the range.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hop
+     - kp_shift
+     - ki_shift
+     - lock_window
+     - settle_window
+     - lock_count
+     - loss_count
+     - unlock_window
+   * - 4 to 5
+     - 5
+     - 9
+     - 8
+     - 2
+     - 12
+     - 8
+     - 64
+   * - 6 to 11
+     - 6
+     - 10
+     - 8
+     - 2
+     - 12
+     - 8
+     - 64
+   * - 12 to 32
+     - 7
+     - 11
+     - 8
+     - 2
+     - 12
+     - 8
+     - 64
+
+With these settings the bound L x Kp x w over the 7 slots that a loss count of 8 allows is 5 to 14 cycles,
+which leaves room within the 32 cycles allowed once locked for the error at the start of the holdover.
+
+``make bil-sweep`` measured these settings in the simulation of two processors at hops 4, 8, 16 and 32,
+with the follower's crystal 40 and 100 ppm fast and slow. The other hops were not simulated. The sweep
+ran 18 initial phases for each hop and drift, among them first errors of 1,990 and 2,010 cycles of either
+sign at the coarse limit. From each lock it branched holdovers of 1 to 7 lost leader messages after the
+lock message and after each of the 20 messages that follow it. Every one of the 288 cases met both
+targets, which are a lock within 300 ms of the first valid message and a slot error within 32 cycles from
+the lock on. A holdover of 7 lost messages brings the slot count to the loss count and unlocks the
+follower, and its slots were compared up to the unlock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hop
+     - Longest lock time (ms)
+     - Largest slot error once locked (cycles)
+   * - 4
+     - 211.25
+     - 11.8
+   * - 8
+     - 216.50
+     - 11.5
+   * - 16
+     - 250.00
+     - 5.6
+   * - 32
+     - 254.00
+     - 11.5
+
+The longest lock times come from an error of about 2,000 cycles that the drift widens. The follower
+then slews at the clamp of one cycle per sample for about 200 ms before the loop settles. With kp_shift 8
+and ki_shift 12 at hop 32 that case took 310.00 ms, so the row for hops 12 to 32 uses 7 and 11.
+
 Status
 ------
 
