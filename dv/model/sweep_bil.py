@@ -11,11 +11,11 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import test_bil_model as bench  # noqa: E402
 
 LEADER_CLOCK_PS = bench.LEADER_CLOCK_PS
-CYCLES_PER_SAMPLE = 4000
 LAST_START = 20
 RECOVERY_SLOTS = 40
 SHORT_CASES = ((8, 100, 2010, "coarse step, -1990 left"), (8, 100, 15, "small error"),
                (32, -100, 1990, "no step"), (32, 100, -1990, "no step"))
+
 
 def case_setup(hop, drift_ppm, delay_ps, cfg):
     setup = bench.lock_setup("sweep", hop, delay_ps, 1000, {})
@@ -61,7 +61,6 @@ def run_slots(simulation, side, count, limit_ps):
 
 def run_case(case):
     hop, drift_ppm, delay_ps, label, cfg, holdovers = case
-    started = time.time()
     setup = case_setup(hop, drift_ppm, delay_ps, cfg)
     simulation = bench.build(setup)
     leader, follower = simulation.sides["a"], simulation.sides["b"]
@@ -89,7 +88,6 @@ def run_case(case):
 
     # holdovers branch from the state after each steering message, the lock message first
     trim(leader)
-    trim(follower)
     follower.slot_log = []
     for start in range(LAST_START + 1):
         if start:
@@ -122,7 +120,6 @@ def run_case(case):
         run_slots(simulation, follower, RECOVERY_SLOTS, limit_ps)
         errors, _ = slot_errors(leader, follower, 0)
         note(errors, "no holdover, after message %d from lock" % LAST_START)
-    result["seconds"] = time.time() - started
     return result
 
 

@@ -170,7 +170,7 @@ class Processor:
         self.lines.append((cycle, len(self.lines), "%d %d %s%s" % (
             cycle, round(self.time_of(cycle)), kind, "".join(" " + str(field) for field in fields))))
 
-    # a bound method with its arguments, not a closure, so that a deep copy of the simulation schedules its own sides
+    # a bound method and its arguments, not a closure, so that a deep copy of the simulation runs on its own
     def at(self, cycle, priority, action, *args):
         self.simulation.at(self.time_of(cycle), priority, self.guarded, self.epoch, action, args)
 
