@@ -5,6 +5,12 @@ import os
 import re
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import wci_bil_model as bil_model  # noqa: E402
+
+CFG_INTERVAL = bil_model.CFG_FIELDS.index("interval")
+CFG_LOSS_COUNT = bil_model.CFG_FIELDS.index("loss_count")
+CFG_HOP = bil_model.CFG_FIELDS.index("hop")
 
 class Failed(Exception):
     pass
@@ -174,7 +180,7 @@ def case_holdover(test, logs):
         interval = 1
         for cycle, _, kind, fields in events:
             if kind == "cfg":
-                interval = max(1, int(fields[1]))
+                interval = max(1, int(fields[CFG_INTERVAL]))
         if len(slots) < interval + 2:
             raise Failed("the loss window holds %d follower slots, fewer than interval + 2" % len(slots))
         last_bit = max(bits, default=item["from_ps"])
@@ -190,7 +196,7 @@ def case_hop_change(test, logs, sides):
         changes = [item for item in test["disturbances"] if item["kind"] == "hop" and item["side"] == side]
         for item in changes:
             seen = [t for t, _, fields in by_time(logs[side], "cfg")
-                    if t >= item["at_ps"] and int(fields[10]) == item["hop"]]
+                    if t >= item["at_ps"] and int(fields[CFG_HOP]) == item["hop"]]
             if not seen:
                 raise Failed("side %s never took hop %d" % (side, item["hop"]))
             print("case: side %s at hop %d from %.3f ms" % (side, item["hop"], seen[0] / 1e9))

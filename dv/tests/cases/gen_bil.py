@@ -21,6 +21,23 @@ INTERAURAL_SAMPLES = 4
 SCENE_SEED = 61
 ROLE_CODE = {"off": 0, "leader": 1, "follower": 2}
 
+# setting of the bilateral loop per hop range (Washoe-CI interface specification, section Settings):
+# lowest hop, highest hop, kp_shift, ki_shift
+GAIN_RANGES = (
+    (4, 5, 5, 9),
+    (6, 11, 6, 10),
+    (12, 23, 7, 11),
+    (24, 32, 8, 12),
+)
+COMMON_SETTING = {"lock_window": 8, "unlock_window": 64, "settle_window": 2, "lock_count": 12, "loss_count": 8}
+
+
+def loop_setting(hop):
+    for low, high, kp_shift, ki_shift in GAIN_RANGES:
+        if low <= hop <= high:
+            return dict(COMMON_SETTING, kp_shift=kp_shift, ki_shift=ki_shift)
+    raise ValueError("no loop setting for hop %d" % hop)
+
 
 def clock_period(ppm):
     """Period in ps whose half period is a whole number of fs."""
@@ -155,7 +172,7 @@ class BilTest:
     """Two processors, their programs, the scene, the radio settings and test.json."""
 
     def __init__(self, name, build, folder, seed, hop, leader="a", ppm=0.0, offset=0,
-                 end_ms=30.0, loss_count=16, sleep_samples=1592):
+                 end_ms=30.0, loss_count=None, sleep_samples=1592):
         self.name = name
         self.build = build
         self.folder = folder
@@ -204,9 +221,12 @@ class BilTest:
             target += frame
         follower.release_before(target)
 
-    def bil(self, side_name):
+    def bil(self, side_name, hop=None):
         role = self.roles[side_name]
-        values = {"role": role, "loss_count": self.loss_count}
+        values = {"role": role}
+        values.update(loop_setting(hop or self.hop))
+        if self.loss_count is not None:
+            values["loss_count"] = self.loss_count
         if role == "follower":
             values["offset"] = self.offset
             values["latency"] = self.latency
@@ -277,12 +297,19 @@ class BilTest:
                 program.cmd("reset %d 2 %04x %08x" % (low, regs.ADDR["IRQ_ENABLE"], 0x7F))
                 program.read(regs.ADDR["IRQ_ENABLE"], 0x7F)
                 program.shadow = {name: block.reset for name, block in program.blocks.items()}
-                program.configure(hop, self.bil(side_name), self.sleep_samples)
+                program.configure(hop, self.bil(side_name, hop), self.sleep_samples)
             elif kind == "hop":
                 hop = event[2]
                 program.mark("hop")
                 program.field("ctl", "hop", hop)
                 program.flush("ctl")
+                # the loop takes the setting of the new hop range in the same commit
+                setting = loop_setting(hop)
+                if self.loss_count is not None:
+                    setting["loss_count"] = self.loss_count
+                for field, value in setting.items():
+                    program.field("bil", field, value)
+                program.flush("bil")
                 program.commit()
             elif kind == "role":
                 program.mark("role")
