@@ -12,16 +12,20 @@ BIL_SIM_ARGS := $(SIM_ARGS) +verilator+error+limit+200 +verilator+seed+1
 # test name, build, limit of simulated time in ms
 BIL_LIST := \
 	lock-hop4:large:40 \
-	lock-hop32:large:60 \
+	lock-hop32:large:170 \
 	hold-offset0:large:40 \
-	hold-offset:small:40 \
+	hold-offset:small:85 \
 	holdover:large:45 \
-	holdover-100ppm:large:40 \
+	holdover-100ppm:large:55 \
+	holdover-at-lock:large:55 \
+	holdover-long-hop32:large:140 \
+	overlap-lock:large:30 \
+	overlap-lock-100ppm:large:45 \
 	bit-errors:large:40 \
 	hop-one-side:large:45 \
 	role-conflict:large:30 \
 	hop-both:large:45 \
-	hop-both-coarse:large:50 \
+	hop-both-coarse:large:70 \
 	reset-leader:large:65 \
 	reset-follower:large:60 \
 	sleep-one-side:large:55
@@ -35,7 +39,8 @@ BIL_LIST += $(BIL_WORKLOAD_LIST)
 # up to 300 ms of acquisition each, on a binary without coverage and outside make test
 BIL_FULL_LIST := \
 	lock-full-hop4:large:330 \
-	lock-full-hop32:large:330
+	lock-full-hop32:large:330 \
+	slew-loss-hop32:large:330
 
 BIL_NAMES := $(foreach entry,$(BIL_LIST),$(call top_name,$(entry)))
 BIL_FULL_NAMES := $(foreach entry,$(BIL_FULL_LIST),$(call top_name,$(entry)))

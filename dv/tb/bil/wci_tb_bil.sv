@@ -49,6 +49,8 @@ module wci_tb_bil;
       .tx_b_i      (tx_b),
       .active_a_i  (active_a),
       .active_b_i  (active_b),
+      .locked_a_i  (u_side_a.u_dut.u_bil.status_o.locked),
+      .locked_b_i  (u_side_b.u_dut.u_bil.status_o.locked),
       .strobe_a_o  (strobe_a),
       .strobe_b_o  (strobe_b),
       .data_a_o    (data_a),

@@ -7,6 +7,8 @@ module wci_tb_bil_radio (
     input  logic       tx_b_i,
     input  logic       active_a_i,
     input  logic       active_b_i,
+    input  logic       locked_a_i,
+    input  logic       locked_b_i,
     output logic       strobe_a_o,
     output logic       strobe_b_o,
     output logic       data_a_o,
@@ -28,6 +30,15 @@ module wci_tb_bil_radio (
 
   real latency_ps = 150_000.0;
   window_t losses[$];
+
+  // messages lost to a receiver after its first lock, by receiver
+  bit lock_loss[2] = '{1'b0, 1'b0};
+  int unsigned lock_skip[2];
+  int unsigned lock_count[2];
+  bit lock_seen[2] = '{1'b0, 1'b0};
+  real lock_ps[2];
+  int unsigned lock_skipped[2] = '{0, 0};
+  int unsigned lock_lost[2] = '{0, 0};
   window_t bit_errors[$];
   int log_fd = 0;
 
@@ -73,6 +84,8 @@ module wci_tb_bil_radio (
     string text;
     string kind;
     string side;
+    int unsigned skip;
+    int unsigned number;
     real from_ps;
     real to_ps;
     int count;
@@ -96,6 +109,13 @@ module wci_tb_bil_radio (
           if (count != 4) fail($sformatf("radio: bad line %s", text));
           bit_errors.push_back('{from_ps, to_ps, side_index(side), 0});
         end
+        "loss_after_lock": begin
+          count = $sscanf(text, "%s %s %d %d", kind, side, skip, number);
+          if (count != 4 || number == 0) fail($sformatf("radio: bad line %s", text));
+          lock_loss[side_index(side)] = 1'b1;
+          lock_skip[side_index(side)] = skip;
+          lock_count[side_index(side)] = number;
+        end
         default: fail($sformatf("radio: unknown setting %s", kind));
       endcase
     end
@@ -112,6 +132,18 @@ module wci_tb_bil_radio (
       end
     end
     return 1'b0;
+  endfunction
+
+  // skip messages after the lock first, then lose the given number
+  function automatic bit lost_after_lock(int receiver);
+    if (!lock_loss[receiver] || !lock_seen[receiver]) return 1'b0;
+    if (lock_skipped[receiver] < lock_skip[receiver]) begin
+      lock_skipped[receiver]++;
+      return 1'b0;
+    end
+    if (lock_lost[receiver] == lock_count[receiver]) return 1'b0;
+    lock_lost[receiver]++;
+    return 1'b1;
   endfunction
 
   function automatic bit flip_at(int receiver, real at_ps);
@@ -170,7 +202,7 @@ module wci_tb_bil_radio (
     sent_bits[sender] = 0;
     delivered_bits[sender] = 0;
     flipped_bits[sender] = 0;
-    lost[sender] = in_loss(change_ps);
+    lost[sender] = in_loss(change_ps) || lost_after_lock(1 - sender);
     deaf[sender] = 1'b0;
     cut[sender] = 1'b0;
     sending_seen[1-sender] = 1'b0;
@@ -213,6 +245,18 @@ module wci_tb_bil_radio (
 
   always @(posedge clk_a_i) edge_ps[0] = $realtime * 1000.0;
   always @(posedge clk_b_i) edge_ps[1] = $realtime * 1000.0;
+  // first lock of each side, which arms its loss after lock
+  function automatic void watch_lock(int side, logic locked);
+    if (locked === 1'b1 && !lock_seen[side]) begin
+      lock_seen[side] = 1'b1;
+      lock_ps[side] = $realtime * 1000.0;
+      if (log_fd != 0 && lock_loss[side])
+        $fdisplay(log_fd, "%0d %s lock", longint'(lock_ps[side]), side_name(side));
+    end
+  endfunction
+
+  always @(negedge clk_a_i) watch_lock(0, locked_a_i);
+  always @(negedge clk_b_i) watch_lock(1, locked_b_i);
   always @(negedge clk_a_i) watch(0, link_bit_a_i, tx_a_i, active_a_i);
   always @(negedge clk_b_i) watch(1, link_bit_b_i, tx_b_i, active_b_i);
 
@@ -225,6 +269,11 @@ module wci_tb_bil_radio (
     foreach (losses[i]) begin
       if (losses[i].hits == 0)
         fail($sformatf("radio: no message started in the loss window at %0.0f ps", losses[i].from_ps));
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (lock_loss[side] && lock_lost[side] != lock_count[side])
+        fail($sformatf("radio: %0d of %0d messages to side %s lost after its lock", lock_lost[side],
+                       lock_count[side], side_name(side)));
     end
     foreach (bit_errors[i]) begin
       if (bit_errors[i].hits == 0)

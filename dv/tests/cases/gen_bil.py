@@ -190,6 +190,7 @@ class BilTest:
         # edge after the tick, radio, first follower edge (half a cycle on average) and two more
         self.latency = int(round(3.5 + RADIO_LATENCY_PS / periods[self.follower]))
         self.disturbances = []
+        self.lock_losses = []
         self.expect = {}
         self.silences = {"a": [], "b": []}
         self.events = {"a": [], "b": []}
@@ -235,6 +236,19 @@ class BilTest:
     # disturbances, in the order of test.json
     def loss(self, from_ms, to_ms):
         self.disturbances.append({"kind": "loss", "from_ps": ms(from_ms), "to_ps": ms(to_ms)})
+
+    def loss_after_lock(self, skip, count):
+        """The radio loses count messages to the follower after skipping skip from its first lock on."""
+        self.lock_losses.append((skip, count))
+
+    def setting(self, field):
+        values = self.bil(self.follower)
+        return values[field]
+
+    def message_ps(self, index):
+        """Start of the leader's message at its slot index."""
+        leader = self.leader_side
+        return leader.slot_ps(self.hop, index) + 16 * TICK_CYCLES * leader.period
 
     def bit_errors(self, side, from_ms, to_ms):
         self.disturbances.append({"kind": "bit_errors", "from_ps": ms(from_ms), "to_ps": ms(to_ms),
@@ -344,6 +358,8 @@ class BilTest:
                 lines.append("loss %d %d" % (item["from_ps"], item["to_ps"]))
             elif item["kind"] == "bit_errors":
                 lines.append("bit_errors %s %d %d" % (item["side"], item["from_ps"], item["to_ps"]))
+        for skip, count in self.lock_losses:
+            lines.append("loss_after_lock %s %d %d" % (self.follower, skip, count))
         with open(os.path.join(self.folder, "radio.txt"), "w") as handle:
             handle.write("\n".join(lines) + "\n")
 
@@ -397,10 +413,49 @@ def t_holdover(test):
 
 def t_holdover_early_loss(test):
     # The first corrections of the error lengthen the follower's periods while its slow crystal needs them
-    # shortened, so it locks after about 3.5 ms with little of the drift in its integral. The loss starts
-    # two slots after the lock.
+    # shortened. The radio loses ten messages from the second leader message after the lock on.
     t_hold(test, 6)
-    test.loss(5.0, 10.0)
+    test.loss_after_lock(2, 10)
+
+
+def t_holdover_at_lock(test):
+    # A coarse step of one sample leaves about 15 cycles, and the lost messages follow the lock message
+    # at once. Losing loss_count - 2 messages gives loss_count - 1 slots without a steering message.
+    t_hold(test, CYCLES_PER_SAMPLE + 15)
+    test.expect["coarse_min"] = 1
+    test.loss_after_lock(0, test.setting("loss_count") - 2)
+
+
+def t_holdover_long(test):
+    # A coarse step of one sample leaves -100 cycles, on the side that the slow crystal drifts to, which
+    # shortens the acquisition at hop 32. loss_count - 1 slots without a steering message follow from
+    # the third leader message after the lock on.
+    t_hold(test, CYCLES_PER_SAMPLE - 100)
+    test.expect["coarse_min"] = 1
+    test.loss_after_lock(2, test.setting("loss_count") - 2)
+
+
+def t_slew_loss(test, error, index):
+    # no coarse step, so the follower slews the whole error with fine corrections and loses the message
+    # of leader slot index on the way
+    test.place(error)
+    test.expect.update({"lock_within_ms": test.lock_ms, "locked_error_cycles": 32, "stays_locked": True,
+                        "no_events": {test.leader: ["conflict", "mismatch", "lock", "unlock"],
+                                      test.follower: ["conflict", "mismatch", "unlock"]}})
+    start = test.message_ps(index)
+    quarter = test.frame_ps() / 4
+    test.loss((start - quarter) / 1e9, (start + quarter) / 1e9)
+
+
+def t_overlap_lock(test, residual):
+    # An error of half a frame puts the unlocked follower's message on the leader's, which the half-duplex
+    # radio cannot carry both ways. At hop 8 half a frame is exactly four samples, so the coarse step
+    # leaves only the residual and no long fine slew follows the overlap.
+    test.place(test.hop * CYCLES_PER_SAMPLE // 2 + residual)
+    test.expect.update({"lock_within_ms": test.lock_ms, "locked_error_cycles": 32, "stays_locked": True,
+                        "coarse_min": 1,
+                        "no_events": {test.leader: ["conflict", "mismatch", "lock", "unlock"],
+                                      test.follower: ["conflict", "mismatch", "unlock"]}})
 
 
 def t_bit_errors(test):
@@ -500,20 +555,26 @@ LATENCY_BODY, LATENCY_SEED = gen_top.TESTS["latency"]
 ACTIVITY_BODY, ACTIVITY_SEED = gen_top.TESTS["activity"]
 
 # name: body, build, seed, hop, leader, follower ppm, offset, end ms, lock bound ms, relock ms, options
+# The settle window holds off the lock until the error changes by at most settle_window cycles from one
+# message to the next, so the drift must be mostly in the frequency word first. That raised the lock
+# bounds and lengths of lock-hop4, lock-hop32, hold-offset, holdover-100ppm, bit-errors and
+# hop-both-coarse. holdover and holdover-100ppm keep a loss count of 16, so that their ten lost messages
+# stay a holdover.
 TESTS = {
-    "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 24.0, 16.0, 0, {}),
-    "bil-lock-hop32": (lambda t: t_lock(t, 40100), "large", 72, 32, "a", -40.0, 0, 46.0, 40.0, 0, {}),
+    "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 32.0, 24.0, 0, {}),
+    "bil-lock-hop32": (lambda t: t_lock(t, 40100), "large", 72, 32, "a", -40.0, 0, 160.0, 150.0, 0, {}),
     "bil-lock-full-hop4": (lambda t: t_lock(t, -2010), "large", 73, 4, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
-    "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 22.0, 14.0, 0, {}),
-    "bil-holdover": (t_holdover, "large", 77, 8, "a", 40.0, 0, 28.0, 8.0, 0, {}),
-    "bil-holdover-100ppm": (t_holdover_early_loss, "large", 86, 8, "a", 100.0, 0, 22.0, 4.0, 0, {}),
-    "bil-bit-errors": (t_bit_errors, "large", 78, 8, "b", -50.0, -20, 22.0, 8.0, 0, {}),
+    "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 76.0, 66.0, 0, {}),
+    "bil-holdover": (t_holdover, "large", 77, 8, "a", 40.0, 0, 28.0, 8.0, 0, {"loss_count": 16}),
+    "bil-holdover-100ppm": (t_holdover_early_loss, "large", 86, 8, "a", 100.0, 0, 45.0, 30.0, 0,
+                            {"loss_count": 16}),
+    "bil-bit-errors": (t_bit_errors, "large", 78, 8, "b", -50.0, -20, 30.0, 26.0, 0, {}),
     "bil-hop-one-side": (t_hop_one_side, "large", 79, 8, "a", 30.0, 0, 26.0, 8.0, 0, {"loss_count": 8}),
     "bil-role-conflict": (t_role_conflict, "large", 80, 8, "a", 20.0, 0, 14.0, 0, 0, {}),
     "bil-hop-both": (lambda t: t_hop_both(t, 16, False), "large", 81, 8, "a", -30.0, 0, 26.0, 8.0, 0, {}),
-    "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 30.0, 24.0,
+    "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 60.0, 50.0,
                             0, {}),
     "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 46.0, 8.0, 26.0, {"loss_count": 8}),
     "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 40.0, 8.0, 28.0, {}),
@@ -524,6 +585,16 @@ TESTS = {
                     0, 4.0, 12.0, 0, {"sleep_samples": 24}),
     "bil-activity": (lambda t: t_follower_workload(t, ACTIVITY_BODY, 3.0), "large", ACTIVITY_SEED, 16, "a",
                      50.0, 0, 4.0, 12.0, 0, {"sleep_samples": 24}),
+    # the new tests take the lock target of 300 ms as their bound, and their lengths leave room for the
+    # acquisition and the holdover
+    "bil-holdover-at-lock": (t_holdover_at_lock, "large", 87, 8, "a", 100.0, 0, 45.0, 300.0, 0, {}),
+    "bil-holdover-long-hop32": (t_holdover_long, "large", 88, 32, "a", 100.0, 0, 130.0, 300.0, 0, {}),
+    "bil-slew-loss-hop32": (lambda t: t_slew_loss(t, 1000, 35), "large", 89, 32, "a", 100.0, 0, 305.0, 300.0,
+                            0, {}),
+    "bil-overlap-lock": (lambda t: t_overlap_lock(t, -5), "large", 90, 8, "a", 0.0, 0, 20.0, 300.0, 0, {}),
+    # a residual of -25 cycles is about the error at which the proportional term alone cancels 100 ppm
+    "bil-overlap-lock-100ppm": (lambda t: t_overlap_lock(t, -25), "large", 91, 8, "a", 100.0, 0, 35.0, 300.0,
+                                0, {}),
 }
 
 
