@@ -838,7 +838,9 @@ options, assertions and random initial state.
      - Carries each bit of ``bin_tx_o`` to the other side. The strobe rises 150 ns after the edge that
        ends the sender's link tick and stays high for 200 ns, and the data changes 120 ns before it. A
        message that starts in a loss window is lost, and a bit whose strobe falls in a bit-error window
-       of its receiver is inverted
+       of its receiver is inverted. A loss after lock (``loss_after_lock <side> <skip> <count>``) waits for
+       the first rise of the locked bit of that side's wci_bil, lets the next skip messages to it through
+       and then loses count messages
    * - Implant
      - ``dv/tb/wci_tb_implant.sv``
      - The implant model of the top-level testbench with ``TICK_GRID`` set, so that it keeps time on the
@@ -859,8 +861,10 @@ message began. A message that finds the receiver sending at its first bit is dro
 which the receiver starts to send is cut at that bit, and the bits delivered before it stay delivered. The
 radio writes one line per message to ``radio.log`` with its start, sender, receiver, outcome (delivered,
 lost, deaf or cut) and the numbers of bits sent, delivered and inverted. It fails the test on an unknown
-level at ``bin_tx_o`` or ``bin_active_o``, on ``bin_tx_o`` high between messages, and on a loss or bit-error
-window that met no message or bit.
+level at ``bin_tx_o`` or ``bin_active_o``, on ``bin_tx_o`` high between messages, on a loss or bit-error
+window that met no message or bit, and on a loss after lock that lost fewer messages than its count. The
+time of the lock that starts such a loss is written to ``radio.log`` as a line with the time, the side and
+``lock``. The stimulus reacts to the lock, and no expected value is taken from it.
 
 A fine correction makes one link tick 31 or 33 cycles long, and the pulse rules of the implant are given in
 ticks. The implant of a side therefore keeps time in 32 parts of a tick counted from the ``tick.link_bit``
@@ -884,13 +888,64 @@ settings (``radio.txt``) and ``test.json``. The leader runs at 64 MHz (15,625 ps
 drift of the test, with the half period rounded to a whole number of fs. The release times are placed so
 that the follower has the phase error of the test at the leader's first message. Each side writes the hop
 and sleep count of CTL and the BIL block, commits them and then runs the standard setup of the top-level
-tests. The BIL block sets the role and the loss count, and for the follower the offset and a latency of 13
-cycles (the edge after the tick, 150 ns of radio, half a cycle on average to the next follower edge and two
-synchronizer edges). The other fields keep their reset values, so the loop runs at the reset gains. The
+tests. The BIL block sets the role and the loop setting of the hop range given in the Washoe-CI interface
+specification, section Settings (kp_shift, ki_shift, lock_window, unlock_window, settle_window, lock_count
+and loss_count), and for the follower the offset and a latency of 13 cycles (the edge after the tick, 150 ns
+of radio, half a cycle on average to the next follower edge and two synchronizer edges). The table of
+settings is kept in one place in the generator, and a test that needs another loss count says so below.
+The runs below used the provisional family of settings in the table, with the gains at hop 4 and 5,
+6 to 11, 12 to 23 and 24 to 32 and the other values shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Hop
+     - kp_shift
+     - ki_shift
+     - lock_window
+     - unlock_window
+     - settle_window
+     - lock_count
+     - loss_count
+   * - 4 to 5
+     - 5
+     - 9
+     - 8
+     - 64
+     - 2
+     - 12
+     - 8
+   * - 6 to 11
+     - 6
+     - 10
+     - 8
+     - 64
+     - 2
+     - 12
+     - 8
+   * - 12 to 23
+     - 7
+     - 11
+     - 8
+     - 64
+     - 2
+     - 12
+     - 8
+   * - 24 to 32
+     - 8
+     - 12
+     - 8
+     - 64
+     - 2
+     - 12
+     - 8
+
+The
 scene is speech-shaped noise with a 180 Hz harmonic complex on both sides, four samples later on side b,
 and silent while a side is put to sleep. A reset is followed by a write in the first cycle after the
-synchronizer releases, its read-back and then the whole configuration again. A hop or role change is a write of its
-block and a commit.
+synchronizer releases, its read-back and then the whole configuration again. A role change is a write of
+its block and a commit. A hop change writes CTL and the setting of the new hop range to the BIL block in the
+same commit.
 
 Event log
 ---------
@@ -1064,10 +1119,18 @@ Tests
 ``check_bil.py --pair``, and it fails when either check fails. A test passes only when the simulation
 finished with no assertion or testbench error, which includes the implant rules and pin phases of both sides
 and the radio checks, the bench check passed, which includes the frame comparison of both sides, and the
-model of wci_bil replayed both logs without a mismatch and met the expectations of ``test.json``. The 15
+model of wci_bil replayed both logs without a mismatch and met the expectations of ``test.json``. The 20
 tests of ``dv/tb/bil.mk`` below run in ``make test``, on a binary with coverage whose data are merged with
-those of the other tests. ``make bil-full`` runs the two lock tests
-of 300 ms on a binary without coverage, outside ``make test``.
+those of the other tests. ``make bil-full`` runs the three tests of about 300 ms on a binary without
+coverage, outside ``make test``.
+
+The lock bound of each test is a test parameter chosen for a short run, not a target. The settle window
+holds off the lock until the error changes by at most settle_window cycles from one steering message to
+the next, so the drift must be mostly in the frequency word first. The independent simulation of
+``test-bil-model`` has no settle window, so the new bounds were not taken from it. The bounds and lengths
+of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 150 ms), hold-offset (14 to 66 ms), holdover-100ppm (4 to
+30 ms), bit-errors (8 to 26 ms) and hop-both-coarse (24 to 50 ms) were raised for that reason. The five
+tests added with the settle window take the target of 300 ms as their bound.
 
 Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
 from the first lock on, no unlock after the first lock, no conflict or mismatch on either side, and no lock
@@ -1082,13 +1145,13 @@ the error is the follower's phase error at the leader's first message.
      - Setup
      - Must show
    * - lock-hop4
-     - large, 4, 24 ms
+     - large, 4, 32 ms
      - +40 ppm, error -7,850 cycles, so that a coarse step of 2 samples leaves about 150 cycles
-     - Lock within 16 ms, at least one coarse step
+     - Lock within 24 ms, at least one coarse step
    * - lock-hop32
-     - large, 32, 46 ms
+     - large, 32, 160 ms
      - -40 ppm, error 40,100 cycles, so that a coarse step of 10 samples leaves about 100 cycles
-     - Lock within 40 ms, at least one coarse step
+     - Lock within 150 ms, at least one coarse step
    * - lock-full-hop4 (``bil-full``)
      - large, 4, 300 ms
      - -100 ppm, error -2,010 cycles, just past the coarse limit
@@ -1102,25 +1165,56 @@ the error is the follower's phase error at the leader's first message.
      - +30 ppm, offset 0, error 5 cycles
      - Lock within 8 ms
    * - hold-offset
-     - small, 16, 22 ms
+     - small, 16, 76 ms
      - Leader b, -60 ppm, offset 45 ticks, error -8 cycles
-     - Lock within 14 ms
+     - Lock within 66 ms
    * - holdover
      - large, 8, 28 ms
-     - +40 ppm, error 6 cycles. The messages that start from 15 to 20 ms are lost, which is ten slots,
-       more than interval + 1 and fewer than the loss count
+     - +40 ppm, error 6 cycles, loss count 16. The messages that start from 15 to 20 ms are lost, which is
+       ten slots, more than interval + 1 and fewer than the loss count
      - Lock within 8 ms and a slot error within 32 cycles through the holdover. The follower must have at
        least interval + 1 slots without a message in the window and be locked at the first of them
    * - holdover-100ppm
-     - large, 8, 22 ms
-     - +100 ppm, error 6 cycles. The messages that start from 5 to 10 ms are lost, two slots after the
-       lock
-     - As holdover, with lock within 4 ms. Fails (see Limits)
+     - large, 8, 45 ms
+     - +100 ppm, error 6 cycles, loss count 16. The radio lets two leader messages through after the
+       follower's lock and then loses ten
+     - Lock within 30 ms and a slot error within 32 cycles through the holdover. The radio must see the
+       lock at the time of the lock event, two messages must be delivered and then exactly ten lost, and
+       the follower must be locked at the first of the 11 slots without a steering message
+   * - holdover-at-lock
+     - large, 8, 45 ms
+     - +100 ppm, error 4,015 cycles, so that a coarse step of one sample leaves about 15 cycles. From the
+       first leader message after the lock on, loss_count - 2 messages are lost
+     - Lock within 300 ms, at least one coarse step, a slot error within 32 cycles through the holdover.
+       The last steering message before the loss must be the one that gave the lock, and the follower must
+       pass exactly loss_count - 1 slots without a steering message while locked
+   * - holdover-long-hop32
+     - large, 32, 130 ms
+     - +100 ppm, error 3,900 cycles, so that a coarse step of one sample leaves about -100 cycles. From the
+       third leader message after the lock on, loss_count - 2 messages are lost
+     - As holdover-at-lock, except that two messages are delivered between the lock and the loss
+   * - slew-loss-hop32 (``bil-full``)
+     - large, 32, 305 ms
+     - +100 ppm, error 1,000 cycles, below the coarse limit, so the whole error is slewed with fine
+       corrections. The message of leader slot 35 is lost
+     - Lock within 300 ms. The loss must meet exactly one message, to the follower, while the follower is
+       unlocked with a frequency word other than 0, and the lock must come after it
+   * - overlap-lock
+     - large, 8, 20 ms
+     - Equal crystals, error 15,995 cycles. At half a frame the unlocked follower's message starts on the
+       leader's, and the coarse step of four samples leaves -5 cycles
+     - Lock within 300 ms, at least one coarse step, no unlock. At least one message must be dropped or
+       cut by the other side's message before the lock
+   * - overlap-lock-100ppm
+     - large, 8, 35 ms
+     - As overlap-lock at +100 ppm with an error of 15,975 cycles. The residual of -25 cycles is about the
+       error at which the proportional term alone cancels the drift
+     - As overlap-lock
    * - bit-errors
-     - large, 8, 22 ms
+     - large, 8, 30 ms
      - Leader b, -50 ppm, offset -20 ticks, error -9 cycles. The bits received by the follower from 12 to
        13.6 ms are inverted
-     - Lock within 8 ms, a discard at the follower
+     - Lock within 26 ms, a discard at the follower
    * - hop-one-side
      - large, 8, 26 ms
      - +30 ppm, error 4 cycles, loss count 8. The follower commits hop 12 at 0.4 of a frame after the
@@ -1138,11 +1232,11 @@ the error is the follower's phase error at the leader's first message.
      - -30 ppm, error -5 cycles. Both sides commit hop 16 at 0.4 of a frame after the leader's slot 30
      - Lock within 8 ms. Both sides must take hop 16
    * - hop-both-coarse
-     - large, 8, 30 ms
+     - large, 8, 60 ms
      - +30 ppm, error 8,200 cycles. The leader's first message arrives a quarter frame after the follower's
        first slot and requests a coarse step in that slot interval, whose boundary also commits hop 16 on
        both sides
-     - Lock within 24 ms, at least one coarse step. A slot must end the coarse step and start hop 16
+     - Lock within 50 ms, at least one coarse step. A slot must end the coarse step and start hop 16
    * - reset-leader
      - large, 8, 46 ms
      - +40 ppm, error 7 cycles, loss count 8. The leader is reset at 0.7 of a frame after its slot 30 and
@@ -1253,10 +1347,10 @@ and bil-activity) must have no analysis frame. No two-processor test enables tel
 a telemetry field of 0 in every frame, and the side fails on any answer of the implant. A frame that the
 implant drops at a reset must be one that the model expects cut.
 
-Every one of the 17 two-processor tests passed with the comparison of both sides, run one or two at a time
-with ``make JOBS=2 test-bil-<name>``, the two tests of ``make bil-full`` included. The 15 tests of ``make
-test`` were run again on the present RTL, with each side placed as ``wci_tb.sv``, and passed with the same
-frames. The two full tests were run only on the earlier RTL and side module. The table gives the stimulation
+Before the settle window was added, every one of the 17 two-processor tests of that time passed with the
+comparison of both sides, run one or two at a time with ``make JOBS=2 test-bil-<name>``, the two tests of
+``make bil-full`` included. The 15 tests of ``make test`` were run again on the RTL of that time, with each
+side placed as ``wci_tb.sv``, and passed with the same frames. The table below is from those runs. The two full tests were run only on the earlier RTL and side module. The table gives the stimulation
 frames and records compared on each side. Keepalives were compared where a side sleeps, 9 and 11 on the
 leader of latency and activity and 2 on the follower of sleep-one-side. A slot that ends a coarse step was
 replayed on the follower of lock-hop4, lock-hop32, hop-both-coarse, reset-follower, latency, activity and

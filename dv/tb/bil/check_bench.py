@@ -168,7 +168,7 @@ def timebase(side, events):
 
 # cases that test.json does not state, each must be reached
 
-def case_holdover(test, logs):
+def case_holdover(test, logs, folder):
     follower = follower_of(test)
     events = logs[follower]
     locked = states(events)
@@ -202,7 +202,7 @@ def case_hop_change(test, logs, sides):
             print("case: side %s at hop %d from %.3f ms" % (side, item["hop"], seen[0] / 1e9))
 
 
-def case_coarse_with_hop(test, logs):
+def case_coarse_with_hop(test, logs, folder):
     follower = follower_of(test)
     new_hop = [item["hop"] for item in test["disturbances"] if item["kind"] == "hop"][0]
     slots = by_time(logs[follower], "slot")
@@ -216,7 +216,7 @@ def case_coarse_with_hop(test, logs):
     raise Failed("no coarse step ended in the slot that started hop %d" % new_hop)
 
 
-def case_roles(test, logs):
+def case_roles(test, logs, folder):
     for side in ("a", "b"):
         roles = [int(fields[0]) for _, _, fields in by_time(logs[side], "cfg")]
         if 1 not in roles or 2 not in roles[roles.index(1):]:
@@ -224,7 +224,7 @@ def case_roles(test, logs):
     print("case: both sides leaders, then both followers")
 
 
-def case_reset(test, logs):
+def case_reset(test, logs, folder):
     for item in test["disturbances"]:
         if item["kind"] != "reset":
             continue
@@ -235,7 +235,7 @@ def case_reset(test, logs):
         print("case: side %s reset at %.3f ms" % (item["side"], resets[0] / 1e9))
 
 
-def case_sleep(test, logs):
+def case_sleep(test, logs, folder):
     for item in test["disturbances"]:
         if item["kind"] != "sleep":
             continue
@@ -250,11 +250,138 @@ def case_sleep(test, logs):
         print("case: side %s asleep from %.3f ms while locked" % (item["side"], asleep[0][0] / 1e9))
 
 
+def read_radio(folder):
+    """Messages of radio.log as (start, sender, receiver, outcome), and the first lock of each side."""
+    path = os.path.join(folder, "radio.log")
+    if not os.path.isfile(path):
+        raise Failed("radio.log is missing")
+    messages, locks = [], {}
+    with open(path) as handle:
+        for number, text in enumerate(handle, start=1):
+            parts = text.split()
+            if len(parts) == 7 and parts[0].isdigit():
+                messages.append((int(parts[0]), parts[1], parts[2], parts[3]))
+            elif len(parts) == 3 and parts[0].isdigit() and parts[2] == "lock":
+                locks.setdefault(parts[1], int(parts[0]))
+            else:
+                raise Failed("radio.log:%d cannot be parsed: %s" % (number, text.strip()))
+    return sorted(messages), locks
+
+
+def lock_losses(folder):
+    losses = []
+    with open(os.path.join(folder, "radio.txt")) as handle:
+        for text in handle:
+            parts = text.split()
+            if parts and parts[0] == "loss_after_lock":
+                losses.append((parts[1], int(parts[2]), int(parts[3])))
+    return losses
+
+
+def first_event(events, name):
+    times = [t for t, _, fields in by_time(events, "event") if fields[0] == name]
+    return times[0] if times else None
+
+
+def case_lock_loss(test, logs, folder):
+    losses = lock_losses(folder)
+    if len(losses) != 1:
+        raise Failed("radio.txt has %d losses after a lock, expected one" % len(losses))
+    side, skip, count = losses[0]
+    if side != follower_of(test):
+        raise Failed("the loss after the lock is not at the follower")
+    events = logs[side]
+    messages, radio_locks = read_radio(folder)
+    lock_ps = first_event(events, "lock")
+    if lock_ps is None or side not in radio_locks:
+        raise Failed("the follower never locked")
+    period = test["clock_ps"][side]
+    if abs(radio_locks[side] - lock_ps) > period:
+        raise Failed("the radio saw the lock at %d ps, the bil log at %d ps" % (radio_locks[side], lock_ps))
+
+    # leader messages after the lock: skip delivered, count lost, then one delivered
+    incoming = [m for m in messages if m[2] == side]
+    after = [m for m in incoming if m[0] > radio_locks[side]]
+    if len(after) < skip + count + 1:
+        raise Failed("only %d leader messages after the lock" % len(after))
+    outcomes = [m[3] for m in after[:skip + count + 1]]
+    wanted = ["delivered"] * skip + ["lost"] * count + ["delivered"]
+    if outcomes != wanted:
+        raise Failed("leader messages after the lock were %s" % " ".join(outcomes))
+    if [m[3] for m in incoming].count("lost") != count:
+        raise Failed("the radio lost other leader messages as well")
+    first_lost, last_lost = after[skip], after[skip + count - 1]
+
+    # the follower slots between the last steering message and the next one
+    bits = [t for t, _, _ in by_time(events, "bit")]
+    before = [t for t in bits if t < first_lost[0]]
+    later = [t for t in bits if t > last_lost[0]]
+    if not before or not later:
+        raise Failed("no received bits around the loss")
+    if skip == 0 and not before[-1] < lock_ps < first_lost[0]:
+        raise Failed("the last message before the loss is not the lock message")
+    gap = [(t, c) for t, c, _ in by_time(events, "slot") if before[-1] < t < later[0]]
+    loss_count = None
+    for t, _, fields in by_time(events, "cfg"):
+        if t < first_lost[0]:
+            loss_count = int(fields[CFG_LOSS_COUNT])
+    locked = states(events)
+    if len(gap) != count + 1:
+        raise Failed("%d follower slots without a steering message, expected %d" % (len(gap), count + 1))
+    if loss_count is None or len(gap) >= loss_count:
+        raise Failed("%d slots without a steering message reach the loss count %s" % (len(gap), loss_count))
+    if not locked_at(locked, gap[0][1]):
+        raise Failed("the follower was not locked when the messages stopped")
+    start = "at the lock message" if skip == 0 else "%d leader messages after the lock" % skip
+    print("case: lock at %.3f ms, %d leader messages lost from %.3f ms (%s), %d follower slots without a "
+          "steering message against a loss count of %d" % (lock_ps / 1e9, count, first_lost[0] / 1e9, start,
+                                                           len(gap), loss_count))
+
+
+def case_overlap(test, logs, folder):
+    follower = follower_of(test)
+    messages, _ = read_radio(folder)
+    lock_ps = first_event(logs[follower], "lock")
+    limit = lock_ps if lock_ps is not None else float("inf")
+    clashes = [m for m in messages if m[0] < limit and m[3] in ("deaf", "cut")]
+    if not clashes:
+        raise Failed("no message met the other side's message before the lock")
+    kinds = ", ".join("%d %s from %s" % (len([m for m in clashes if (m[1], m[3]) == key]), key[1], key[0])
+                      for key in sorted({(m[1], m[3]) for m in clashes}))
+    print("case: %d messages met the other side's message before the lock (%s), the first at %.3f ms"
+          % (len(clashes), kinds, clashes[0][0] / 1e9))
+
+
+def case_slew_loss(test, logs, folder):
+    follower = follower_of(test)
+    events = logs[follower]
+    messages, _ = read_radio(folder)
+    lock_ps = first_event(events, "lock")
+    for item in test["disturbances"]:
+        if item["kind"] != "loss":
+            continue
+        lost = [m for m in messages if item["from_ps"] <= m[0] < item["to_ps"] and m[3] == "lost"]
+        if len(lost) != 1 or lost[0][2] != follower:
+            raise Failed("the loss window lost %d messages, expected one to the follower" % len(lost))
+        status = [fields for t, _, fields in by_time(events, "status") if t < lost[0][0]]
+        if not status or status[-1][0] != "0" or int(status[-1][2]) == 0:
+            raise Failed("the follower was not slewing unlocked when the message was lost")
+        if lock_ps is None or lock_ps < lost[0][0]:
+            raise Failed("the follower did not lock after the lost message")
+        print("case: leader message at %.3f ms lost while unlocked with an error of %s cycles and a frequency "
+              "word of %s, lock at %.3f ms" % (lost[0][0] / 1e9, status[-1][1], status[-1][2], lock_ps / 1e9))
+
+
 CASES = {
     "bil-holdover": case_holdover,
-    "bil-holdover-100ppm": case_holdover,
-    "bil-hop-one-side": lambda test, logs: case_hop_change(test, logs, [follower_of(test)]),
-    "bil-hop-both": lambda test, logs: case_hop_change(test, logs, ["a", "b"]),
+    "bil-holdover-100ppm": case_lock_loss,
+    "bil-holdover-at-lock": case_lock_loss,
+    "bil-holdover-long-hop32": case_lock_loss,
+    "bil-slew-loss-hop32": case_slew_loss,
+    "bil-overlap-lock": case_overlap,
+    "bil-overlap-lock-100ppm": case_overlap,
+    "bil-hop-one-side": lambda test, logs, folder: case_hop_change(test, logs, [follower_of(test)]),
+    "bil-hop-both": lambda test, logs, folder: case_hop_change(test, logs, ["a", "b"]),
     "bil-hop-both-coarse": case_coarse_with_hop,
     "bil-role-conflict": case_roles,
     "bil-reset-leader": case_reset,
@@ -286,7 +413,7 @@ def main():
         for side in ("a", "b"):
             timebase(side, logs[side])
         if test["name"] in CASES:
-            CASES[test["name"]](test, logs)
+            CASES[test["name"]](test, logs, folder)
         sides(folder)
     except Failed as failure:
         print("FAIL bench %s: %s" % (os.path.basename(folder.rstrip("/")), failure))
