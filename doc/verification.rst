@@ -893,8 +893,6 @@ specification, section Settings (kp_shift, ki_shift, lock_window, unlock_window,
 and loss_count), and for the follower the offset and a latency of 13 cycles (the edge after the tick, 150 ns
 of radio, half a cycle on average to the next follower edge and two synchronizer edges). The table of
 settings is kept in one place in the generator, and a test that needs another loss count says so below.
-The runs below used the provisional family of settings in the table, with the gains at hop 4 and 5,
-6 to 11, 12 to 23 and 24 to 32 and the other values shared.
 
 .. list-table::
    :header-rows: 1
@@ -923,17 +921,9 @@ The runs below used the provisional family of settings in the table, with the ga
      - 2
      - 12
      - 8
-   * - 12 to 23
+   * - 12 to 32
      - 7
      - 11
-     - 8
-     - 64
-     - 2
-     - 12
-     - 8
-   * - 24 to 32
-     - 8
-     - 12
      - 8
      - 64
      - 2
@@ -1505,11 +1495,12 @@ discards. The radio has a fixed latency and fixed strobe timing, so the synchron
 bits. Both sides of a test use the same build.
 
 The lock tests of ``make test`` run at a drift of 40 ppm and leave 100 to 150 cycles of fine acquisition
-after the coarse step, so their bounds are 16 ms at hop 4 and 40 ms at hop 32. The worst case of the 300 ms
+after the coarse step, so their bounds are 24 ms at hop 4 and 150 ms at hop 32. The worst case of the 300 ms
 target, a drift of 100 ppm with an error near the coarse limit, is reached on the RTL only by
-``make bil-full``, in which lock-full-hop32 locked after 278 ms. The bound of both full tests is 295 ms.
-Both hop 32 tests lock late in their runs, so lock-hop32 compares only 8 follower slots after lock and
-lock-full-hop32 only 9.
+``make bil-full``. Before the settle window, lock-full-hop32 locked after 278 ms against its bound of
+295 ms. The full lock tests have not been run with the settle window, and at hop 32 and 100 ppm the
+settle window makes a late lock more likely, because the error must change by at most 2 cycles per message
+against a drift of 12.8 cycles per frame.
 
 holdover runs the follower at 40 ppm. At 80 ppm the slot error during the holdover came to 31.9 cycles
 against the bound of 32, because at the reset gains the integral has learnt the drift only slowly when the

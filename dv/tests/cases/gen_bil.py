@@ -26,8 +26,7 @@ ROLE_CODE = {"off": 0, "leader": 1, "follower": 2}
 GAIN_RANGES = (
     (4, 5, 5, 9),
     (6, 11, 6, 10),
-    (12, 23, 7, 11),
-    (24, 32, 8, 12),
+    (12, 32, 7, 11),
 )
 COMMON_SETTING = {"lock_window": 8, "unlock_window": 64, "settle_window": 2, "lock_count": 12, "loss_count": 8}
 
