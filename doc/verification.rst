@@ -1118,8 +1118,8 @@ The lock bound of each test is a test parameter chosen for a short run, not a ta
 holds off the lock until the error changes by at most settle_window cycles from one steering message to
 the next, so the drift must be mostly in the frequency word first. The independent simulation of
 ``test-bil-model`` has no settle window, so the new bounds were not taken from it. The bounds and lengths
-of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 150 ms), hold-offset (14 to 66 ms), holdover-100ppm (4 to
-30 ms), bit-errors (8 to 26 ms) and hop-both-coarse (24 to 50 ms) were raised for that reason. The five
+of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 70 ms), hold-offset (14 to 66 ms), holdover-100ppm (4 to
+30 ms), bit-errors (8 to 26 ms) and hop-both-coarse (24 to 90 ms) were raised for that reason. The five
 tests added with the settle window take the target of 300 ms as their bound.
 
 Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
@@ -1139,9 +1139,9 @@ the error is the follower's phase error at the leader's first message.
      - +40 ppm, error -7,850 cycles, so that a coarse step of 2 samples leaves about 150 cycles
      - Lock within 24 ms, at least one coarse step
    * - lock-hop32
-     - large, 32, 160 ms
+     - large, 32, 80 ms
      - -40 ppm, error 40,100 cycles, so that a coarse step of 10 samples leaves about 100 cycles
-     - Lock within 150 ms, at least one coarse step
+     - Lock within 70 ms, at least one coarse step
    * - lock-full-hop4 (``bil-full``)
      - large, 4, 300 ms
      - -100 ppm, error -2,010 cycles, just past the coarse limit
@@ -1222,11 +1222,11 @@ the error is the follower's phase error at the leader's first message.
      - -30 ppm, error -5 cycles. Both sides commit hop 16 at 0.4 of a frame after the leader's slot 30
      - Lock within 8 ms. Both sides must take hop 16
    * - hop-both-coarse
-     - large, 8, 60 ms
+     - large, 8, 100 ms
      - +30 ppm, error 8,200 cycles. The leader's first message arrives a quarter frame after the follower's
        first slot and requests a coarse step in that slot interval, whose boundary also commits hop 16 on
        both sides
-     - Lock within 50 ms, at least one coarse step. A slot must end the coarse step and start hop 16
+     - Lock within 90 ms, at least one coarse step. A slot must end the coarse step and start hop 16
    * - reset-leader
      - large, 8, 46 ms
      - +40 ppm, error 7 cycles, loss count 8. The leader is reset at 0.7 of a frame after its slot 30 and
@@ -1495,7 +1495,7 @@ discards. The radio has a fixed latency and fixed strobe timing, so the synchron
 bits. Both sides of a test use the same build.
 
 The lock tests of ``make test`` run at a drift of 40 ppm and leave 100 to 150 cycles of fine acquisition
-after the coarse step, so their bounds are 24 ms at hop 4 and 150 ms at hop 32. The worst case of the 300 ms
+after the coarse step, so their bounds are 24 ms at hop 4 and 70 ms at hop 32. The worst case of the 300 ms
 target, a drift of 100 ppm with an error near the coarse limit, is reached on the RTL only by
 ``make bil-full``. Before the settle window, lock-full-hop32 locked after 278 ms against its bound of
 295 ms. The full lock tests have not been run with the settle window, and at hop 32 and 100 ppm the

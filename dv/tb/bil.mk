@@ -12,7 +12,7 @@ BIL_SIM_ARGS := $(SIM_ARGS) +verilator+error+limit+200 +verilator+seed+1
 # test name, build, limit of simulated time in ms
 BIL_LIST := \
 	lock-hop4:large:40 \
-	lock-hop32:large:170 \
+	lock-hop32:large:90 \
 	hold-offset0:large:40 \
 	hold-offset:small:85 \
 	holdover:large:45 \
@@ -25,7 +25,7 @@ BIL_LIST := \
 	hop-one-side:large:45 \
 	role-conflict:large:30 \
 	hop-both:large:45 \
-	hop-both-coarse:large:70 \
+	hop-both-coarse:large:110 \
 	reset-leader:large:65 \
 	reset-follower:large:60 \
 	sleep-one-side:large:55

@@ -561,7 +561,7 @@ ACTIVITY_BODY, ACTIVITY_SEED = gen_top.TESTS["activity"]
 # stay a holdover.
 TESTS = {
     "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 32.0, 24.0, 0, {}),
-    "bil-lock-hop32": (lambda t: t_lock(t, 40100), "large", 72, 32, "a", -40.0, 0, 160.0, 150.0, 0, {}),
+    "bil-lock-hop32": (lambda t: t_lock(t, 40100), "large", 72, 32, "a", -40.0, 0, 80.0, 70.0, 0, {}),
     "bil-lock-full-hop4": (lambda t: t_lock(t, -2010), "large", 73, 4, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
@@ -573,7 +573,7 @@ TESTS = {
     "bil-hop-one-side": (t_hop_one_side, "large", 79, 8, "a", 30.0, 0, 26.0, 8.0, 0, {"loss_count": 8}),
     "bil-role-conflict": (t_role_conflict, "large", 80, 8, "a", 20.0, 0, 14.0, 0, 0, {}),
     "bil-hop-both": (lambda t: t_hop_both(t, 16, False), "large", 81, 8, "a", -30.0, 0, 26.0, 8.0, 0, {}),
-    "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 60.0, 50.0,
+    "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 100.0, 90.0,
                             0, {}),
     "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 46.0, 8.0, 26.0, {"loss_count": 8}),
     "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 40.0, 8.0, 28.0, {}),
