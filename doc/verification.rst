@@ -1117,7 +1117,9 @@ coverage, outside ``make test``.
 The lock bound of each test is a test parameter chosen for a short run, not a target. The settle window
 holds off the lock until the error changes by at most settle_window cycles from one steering message to
 the next, so the drift must be mostly in the frequency word first. The independent simulation of
-``test-bil-model`` has no settle window, so the new bounds were not taken from it. The bounds and lengths
+``test-bil-model`` has no settle window, so the new bounds were not taken from it. They are about one and
+a half times the lock time of a message-by-message estimate of the loop with the settle window, and the
+runs below give the lock times measured on the RTL. The bounds and lengths
 of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 70 ms), hold-offset (14 to 66 ms), holdover-100ppm (4 to
 30 ms), bit-errors (8 to 26 ms) and hop-both-coarse (24 to 90 ms) were raised for that reason. The five
 tests added with the settle window take the target of 300 ms as their bound.
@@ -1179,7 +1181,7 @@ the error is the follower's phase error at the leader's first message.
        The last steering message before the loss must be the one that gave the lock, and the follower must
        pass exactly loss_count - 1 slots without a steering message while locked
    * - holdover-long-hop32
-     - large, 32, 130 ms
+     - large, 32, 100 ms
      - +100 ppm, error 3,900 cycles, so that a coarse step of one sample leaves about -100 cycles. From the
        third leader message after the lock on, loss_count - 2 messages are lost
      - As holdover-at-lock, except that two messages are delivered between the lock and the loss

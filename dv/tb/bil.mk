@@ -18,7 +18,7 @@ BIL_LIST := \
 	holdover:large:45 \
 	holdover-100ppm:large:55 \
 	holdover-at-lock:large:55 \
-	holdover-long-hop32:large:140 \
+	holdover-long-hop32:large:110 \
 	overlap-lock:large:30 \
 	overlap-lock-100ppm:large:45 \
 	bit-errors:large:40 \

@@ -587,7 +587,7 @@ TESTS = {
     # the new tests take the lock target of 300 ms as their bound, and their lengths leave room for the
     # acquisition and the holdover
     "bil-holdover-at-lock": (t_holdover_at_lock, "large", 87, 8, "a", 100.0, 0, 45.0, 300.0, 0, {}),
-    "bil-holdover-long-hop32": (t_holdover_long, "large", 88, 32, "a", 100.0, 0, 130.0, 300.0, 0, {}),
+    "bil-holdover-long-hop32": (t_holdover_long, "large", 88, 32, "a", 100.0, 0, 100.0, 300.0, 0, {}),
     "bil-slew-loss-hop32": (lambda t: t_slew_loss(t, 1000, 35), "large", 89, 32, "a", 100.0, 0, 305.0, 300.0,
                             0, {}),
     "bil-overlap-lock": (lambda t: t_overlap_lock(t, -5), "large", 90, 8, "a", 0.0, 0, 20.0, 300.0, 0, {}),
