@@ -1504,15 +1504,12 @@ target, a drift of 100 ppm with an error near the coarse limit, is reached on th
 settle window makes a late lock more likely, because the error must change by at most 2 cycles per message
 against a drift of 12.8 cycles per frame.
 
-holdover runs the follower at 40 ppm. At 80 ppm the slot error during the holdover came to 31.9 cycles
-against the bound of 32, because at the reset gains the integral has learnt the drift only slowly when the
-messages stop. holdover-100ppm has the same shape with the follower at +100 ppm, a lock bound of 4 ms and
-the messages lost from 5 to 10 ms, two slots after the lock. The first corrections of its error of 6 cycles
-lengthen the follower's sample periods while its slower crystal needs them shortened. The error therefore
-sweeps through the lock window, and the follower locks 3.5 ms after its first steering message with an
-integral of -1,056 against the -26,214 that the drift needs. Through the holdover W = I corrects about 4 %
-of the drift, and ``make test-bil-holdover-100ppm`` gave a slot error of 46.1 cycles, with 11 of the 35
-compared follower slots beyond 32 and no unlock. The test fails and is listed in ``dv/known_failures.txt``.
+holdover runs the follower at 40 ppm with a fixed loss window. Before the settle window, holdover-100ppm
+gave a slot error of 46.1 cycles, because its follower locked 3.5 ms after its first steering message with
+an integral of -1,056 against the -26,214 that the drift needs, and W = I then corrected about 4 % of the
+drift. With the settle window its follower locked after 20.5 ms with the drift learnt, and the largest
+slot error through the same ten-slot holdover was 1.6 cycles. Its loss now follows the lock in the radio,
+because a fixed window would fall before the later lock.
 
 The simulation of ``test-bil-model`` is independent of the model in its code but not in its reading of the
 specification, because the two were written together. A misreading that both share would not show.
