@@ -1258,9 +1258,13 @@ the error is the follower's phase error at the leader's first message.
        is locked when the activity window starts
      - As latency, with the activity check of test-top-activity
 
-``make test-bil-lock-hop4 test-bil-hop-one-side JOBS=2`` passed both tests with the figures below. In
-lock-hop4 the follower made one coarse step and 146 fine corrections. During its acquisition the radio
-dropped one message of side a whole and cut one of side b after 5 bits, which side a discarded.
+The tests below were run one or two at a time with ``make test-bil-<name> JOBS=2`` on the RTL with the
+settle window and the settings of the table above. In each of them the simulation passed and
+``check_bench.py`` passed, with the frame comparison of both sides and the case of the test. The pair check
+of the same targets failed on every log, because the reference model of wci_bil still took 11 fields in a
+cfg line while the logger writes 12 with settle_window. The make targets therefore failed. The figures
+below are from ``check_bil.py --pair`` run on the same logs with a copy of the model that takes 12 fields
+and is otherwise unchanged, and with that copy every expectation of ``test.json`` passed.
 
 .. list-table::
    :header-rows: 1
@@ -1269,14 +1273,37 @@ dropped one message of side a whole and cut one of side b after 5 bits, which si
      - Lock time (ms)
      - Largest slot error after lock (cycles)
      - Follower slots compared
-   * - lock-hop4
-     - 10.251
-     - 15.5
-     - 50
-   * - hop-one-side
-     - 3.502
-     - 7.1
-     - 17
+     - Case reached
+   * - holdover-100ppm
+     - 20.502
+     - 1.6
+     - 47
+     - 10 leader messages lost from 22.493 ms, two messages after the lock at 21.015 ms, 11 follower slots
+       without a steering message against a loss count of 16
+   * - holdover-at-lock
+     - 22.002
+     - 1.4
+     - 43
+     - Lock at 23.015 ms, 6 leader messages lost from the next one at 23.493 ms, 7 follower slots without
+       a steering message against a loss count of 8
+   * - overlap-lock
+     - 6.502
+     - 1.0
+     - 23
+     - At 0.993 ms the leader's message was cut after one bit and the follower's was dropped whole
+   * - overlap-lock-100ppm
+     - 15.502
+     - 2.4
+     - 35
+     - As overlap-lock, at 0.993 ms
+   * - bit-errors
+     - 19.501
+     - 2.2
+     - 18
+     - Four discards at the follower (side a), before its lock
+
+holdover-long-hop32 was run once with gains of 8 and 12 at hop 32 before the setting of hops 12 to 32 was
+fixed at 7 and 11, and then locked after 88.0 ms with a largest slot error of 10.2 cycles over 19 slots.
 
 Frame comparison
 ----------------
