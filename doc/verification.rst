@@ -1286,6 +1286,12 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 43
      - Lock at 23.015 ms, 6 leader messages lost from the next one at 23.493 ms, 7 follower slots without
        a steering message against a loss count of 8
+   * - holdover-long-hop32
+     - 58.002
+     - 0.7
+     - 19
+     - Lock at 60.515 ms, 6 leader messages lost from 66.493 ms, two messages after the lock, 7 follower
+       slots without a steering message against a loss count of 8
    * - overlap-lock
      - 6.502
      - 1.0
@@ -1302,8 +1308,8 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 18
      - Four discards at the follower (side a), before its lock
 
-holdover-long-hop32 was run once with gains of 8 and 12 at hop 32 before the setting of hops 12 to 32 was
-fixed at 7 and 11, and then locked after 88.0 ms with a largest slot error of 10.2 cycles over 19 slots.
+holdover-long-hop32 was also run once with gains of 8 and 12 at hop 32, before one setting was chosen for
+hops 12 to 32, and then locked after 88.0 ms with a largest slot error of 10.2 cycles over 19 slots.
 
 Frame comparison
 ----------------
