@@ -1079,8 +1079,8 @@ bring the slot count to the loss count of 8, and the follower unlocks as specifi
 the 288 cases. ``make test-bil-sweep`` runs four of them in ``make test``: hop 8 at +100 ppm with first
 errors of 2,010 and 15 cycles, and hop 32 with 1,990 cycles at -100 ppm and -1,990 cycles at +100 ppm.
 
-A run of ``make bil-sweep`` passed all 288 cases in 590 s of wall time at a load average of 7 to 13, and
-``make test-bil-sweep`` passed in 9.5 s. The worst figures per hop are below, each with the case that
+Two runs of ``make bil-sweep`` passed all 288 cases with the same figures, in 590 s and 482 s of wall
+time at a load average of 6 to 13, and ``make test-bil-sweep`` passed in 9 s. The worst figures per hop are below, each with the case that
 gave it.
 
 .. list-table::
