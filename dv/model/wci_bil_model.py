@@ -28,7 +28,7 @@ CFG_FIELDS = ("role", "interval", "offset", "latency", "lock_window", "unlock_wi
 STATUS_FIELDS = ("locked", "phase_error", "freq")
 INPUT_KINDS = ("reset", "cfg", "slot", "sample", "bit", "stim")
 OUTPUT_KINDS = ("fine", "coarse", "event", "status", "peer", "tx")
-FIELD_COUNTS = {"reset": 1, "cfg": 11, "slot": 2, "sample": 0, "bit": 2, "stim": 3, "fine": 1,
+FIELD_COUNTS = {"reset": 1, "cfg": 12, "slot": 2, "sample": 0, "bit": 2, "stim": 3, "fine": 1,
                 "coarse": 1, "event": 1, "status": 3, "peer": 5, "tx": 2}
 FOREVER = float("inf")
 
