@@ -1274,6 +1274,11 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - Largest slot error after lock (cycles)
      - Follower slots compared
      - Case reached
+   * - lock-hop4
+     - 16.752
+     - 3.0
+     - 56
+     - One coarse step
    * - holdover-100ppm
      - 20.502
      - 1.6
