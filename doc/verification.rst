@@ -1279,6 +1279,11 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 3.0
      - 56
      - One coarse step
+   * - holdover
+     - 7.002
+     - 8.4
+     - 40
+     - 10 follower slots without a message in the loss window, locked at its start
    * - holdover-100ppm
      - 20.502
      - 1.6
@@ -1307,6 +1312,12 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 2.4
      - 35
      - As overlap-lock, at 0.993 ms
+   * - slew-loss-hop32 (``bil-full``)
+     - 134.002
+     - 2.7
+     - 83
+     - The leader message at 70.493 ms lost while the follower was unlocked with an error of -48 cycles and
+       a frequency word of -29,952, about half way to the lock at 136.515 ms. No coarse step
    * - bit-errors
      - 19.501
      - 2.2
