@@ -1312,6 +1312,11 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 2.4
      - 35
      - As overlap-lock, at 0.993 ms
+   * - hop-one-side
+     - 6.002
+     - 6.3
+     - 12
+     - The follower at hop 12 from 12.948 ms
    * - slew-loss-hop32 (``bil-full``)
      - 134.002
      - 2.7
