@@ -957,7 +957,7 @@ six are the outputs it predicts.
      - 1 when ``rst_ni`` falls, 0 in the first cycle out of reset
    * - ``cfg``
      - role, interval, offset, latency, lock_window, unlock_window, kp_shift, ki_shift, lock_count,
-       loss_count, hop
+       loss_count, settle_window, hop
      - In the first cycle out of reset and when the committed block or ``tick.hop`` changes
    * - ``slot``
      - ``timebase.coarse``, ``tick.hop``
