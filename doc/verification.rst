@@ -1121,7 +1121,9 @@ the next, so the drift must be mostly in the frequency word first. The independe
 a half times the lock time of a message-by-message estimate of the loop with the settle window, and the
 runs below give the lock times measured on the RTL. The bounds and lengths
 of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 70 ms), hold-offset (14 to 66 ms), holdover-100ppm (4 to
-30 ms), bit-errors (8 to 26 ms) and hop-both-coarse (24 to 90 ms) were raised for that reason. The five
+30 ms), bit-errors (8 to 26 ms), hop-both-coarse (24 to 90 ms), reset-leader (8 to 12 ms, with a relock
+window of 45 ms instead of 26 ms and a length of 70 ms) and sleep-one-side (8 to 24 ms) were raised for
+that reason. The five
 tests added with the settle window take the target of 300 ms as their bound.
 
 Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
@@ -1230,11 +1232,11 @@ the error is the follower's phase error at the leader's first message.
        both sides
      - Lock within 90 ms, at least one coarse step. A slot must end the coarse step and start hop 16
    * - reset-leader
-     - large, 8, 46 ms
+     - large, 8, 70 ms
      - +40 ppm, error 7 cycles, loss count 8. The leader is reset at 0.7 of a frame after its slot 30 and
        released so that its new grid lies 150 cycles after the old one, after about 6 ms without a message
-     - Lock within 8 ms, then an unlock and a new lock at the follower, with the slot error not compared
-       for 26 ms from the reset. The leader must be reset
+     - Lock within 12 ms, then an unlock and a new lock at the follower, with the slot error not compared
+       for 45 ms from the reset. The leader must be reset
    * - reset-follower
      - large, 8, 40 ms
      - Leader b, -40 ppm, offset 30 ticks, error -6 cycles. The follower is reset half a frame after its
@@ -1245,7 +1247,7 @@ the error is the follower's phase error at the leader's first message.
      - large, 8, 36 ms
      - +50 ppm, error 5 cycles, sleep after 160 quiet samples. The follower's scene is silent from 8 to 30
        ms
-     - Lock within 8 ms. The follower must fall asleep while locked
+     - Lock within 24 ms. The follower must fall asleep while locked
    * - latency
      - large, 16, 73 ms
      - +50 ppm, error 4,009 cycles, so that a coarse step of one sample leaves 9 cycles. The leader sleeps

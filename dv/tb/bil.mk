@@ -26,7 +26,7 @@ BIL_LIST := \
 	role-conflict:large:30 \
 	hop-both:large:45 \
 	hop-both-coarse:large:110 \
-	reset-leader:large:65 \
+	reset-leader:large:80 \
 	reset-follower:large:60 \
 	sleep-one-side:large:55
 

@@ -556,9 +556,9 @@ ACTIVITY_BODY, ACTIVITY_SEED = gen_top.TESTS["activity"]
 # name: body, build, seed, hop, leader, follower ppm, offset, end ms, lock bound ms, relock ms, options
 # The settle window holds off the lock until the error changes by at most settle_window cycles from one
 # message to the next, so the drift must be mostly in the frequency word first. That raised the lock
-# bounds and lengths of lock-hop4, lock-hop32, hold-offset, holdover-100ppm, bit-errors and
-# hop-both-coarse. holdover and holdover-100ppm keep a loss count of 16, so that their ten lost messages
-# stay a holdover.
+# bounds and lengths of lock-hop4, lock-hop32, hold-offset, holdover-100ppm, bit-errors, hop-both-coarse,
+# reset-leader (with its relock window) and sleep-one-side. holdover and holdover-100ppm keep a loss
+# count of 16, so that their ten lost messages stay a holdover.
 TESTS = {
     "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 32.0, 24.0, 0, {}),
     "bil-lock-hop32": (lambda t: t_lock(t, 40100), "large", 72, 32, "a", -40.0, 0, 80.0, 70.0, 0, {}),
@@ -575,9 +575,9 @@ TESTS = {
     "bil-hop-both": (lambda t: t_hop_both(t, 16, False), "large", 81, 8, "a", -30.0, 0, 26.0, 8.0, 0, {}),
     "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 100.0, 90.0,
                             0, {}),
-    "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 46.0, 8.0, 26.0, {"loss_count": 8}),
+    "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 70.0, 12.0, 45.0, {"loss_count": 8}),
     "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 40.0, 8.0, 28.0, {}),
-    "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 8.0, 0,
+    "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 24.0, 0,
                            {"sleep_samples": 160}),
     # the activity window starts 10 ms into its program, so that program waits 3 ms for the lock
     "bil-latency": (lambda t: t_follower_workload(t, LATENCY_BODY, 0.0), "large", LATENCY_SEED, 16, "a", 50.0,
