@@ -1122,8 +1122,8 @@ a half times the lock time of a message-by-message estimate of the loop with the
 runs below give the lock times measured on the RTL. The bounds and lengths
 of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 70 ms), hold-offset (14 to 66 ms), holdover-100ppm (4 to
 30 ms), bit-errors (8 to 26 ms), hop-both-coarse (24 to 90 ms), reset-leader (8 to 12 ms, with a relock
-window of 45 ms instead of 26 ms and a length of 70 ms) and sleep-one-side (8 to 24 ms) were raised for
-that reason. The five
+window of 45 ms instead of 26 ms and a length of 70 ms), the relock window of reset-follower (28 to
+45 ms, with a length of 65 ms) and sleep-one-side (8 to 24 ms) were raised for that reason. The five
 tests added with the settle window take the target of 300 ms as their bound.
 
 Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
@@ -1238,11 +1238,11 @@ the error is the follower's phase error at the leader's first message.
      - Lock within 12 ms, then an unlock and a new lock at the follower, with the slot error not compared
        for 45 ms from the reset. The leader must be reset
    * - reset-follower
-     - large, 8, 40 ms
+     - large, 8, 65 ms
      - Leader b, -40 ppm, offset 30 ticks, error -6 cycles. The follower is reset half a frame after its
        slot 24 and released so that it needs a coarse step of one sample and 120 cycles of fine steering
      - Lock within 8 ms, a new lock after the reset, at least one coarse step, with the slot error not
-       compared for 28 ms from the reset. The follower must be reset
+       compared for 45 ms from the reset. The follower must be reset
    * - sleep-one-side
      - large, 8, 36 ms
      - +50 ppm, error 5 cycles, sleep after 160 quiet samples. The follower's scene is silent from 8 to 30

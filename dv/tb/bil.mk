@@ -27,7 +27,7 @@ BIL_LIST := \
 	hop-both:large:45 \
 	hop-both-coarse:large:110 \
 	reset-leader:large:80 \
-	reset-follower:large:60 \
+	reset-follower:large:75 \
 	sleep-one-side:large:55
 
 # a locked follower that runs the program of test-top-latency or test-top-activity

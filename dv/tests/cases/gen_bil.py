@@ -557,7 +557,7 @@ ACTIVITY_BODY, ACTIVITY_SEED = gen_top.TESTS["activity"]
 # The settle window holds off the lock until the error changes by at most settle_window cycles from one
 # message to the next, so the drift must be mostly in the frequency word first. That raised the lock
 # bounds and lengths of lock-hop4, lock-hop32, hold-offset, holdover-100ppm, bit-errors, hop-both-coarse,
-# reset-leader (with its relock window) and sleep-one-side. holdover and holdover-100ppm keep a loss
+# reset-leader (with its relock window), the relock window of reset-follower and sleep-one-side. holdover and holdover-100ppm keep a loss
 # count of 16, so that their ten lost messages stay a holdover.
 TESTS = {
     "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 32.0, 24.0, 0, {}),
@@ -576,7 +576,7 @@ TESTS = {
     "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 100.0, 90.0,
                             0, {}),
     "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 70.0, 12.0, 45.0, {"loss_count": 8}),
-    "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 40.0, 8.0, 28.0, {}),
+    "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 65.0, 8.0, 45.0, {}),
     "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 24.0, 0,
                            {"sleep_samples": 160}),
     # the activity window starts 10 ms into its program, so that program waits 3 ms for the lock
