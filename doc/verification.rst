@@ -1329,6 +1329,11 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 6.3
      - 12
      - The follower at hop 12 from 12.948 ms
+   * - hop-both
+     - 6.001
+     - 5.4
+     - 28
+     - Both sides at hop 16 from 15.947 ms
    * - hop-both-coarse
      - 61.501
      - 2.1
@@ -1355,6 +1360,9 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 2.2
      - 18
      - Four discards at the follower (side a), before its lock
+
+hold-offset (small build), lock-full-hop4, lock-full-hop32, latency and activity were not run with the
+settle window.
 
 sleep-one-side was run with its earlier bound of 8 ms, which its lock time exceeded, and passed every
 other check. The bound was then raised to 24 ms, and the test was not run again.
