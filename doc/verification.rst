@@ -994,7 +994,7 @@ six are the outputs it predicts.
      - 1 when ``rst_ni`` falls, 0 in the first cycle out of reset
    * - ``cfg``
      - role, interval, offset, latency, lock_window, unlock_window, kp_shift, ki_shift, lock_count,
-       loss_count, hop
+       loss_count, settle_window, hop
      - In the first cycle out of reset and when the committed block or ``tick.hop`` changes
    * - ``slot``
      - ``timebase.coarse``, ``tick.hop``
@@ -1219,7 +1219,9 @@ the next, so the drift must be mostly in the frequency word first. The independe
 a half times the lock time of a message-by-message estimate of the loop with the settle window, and the
 runs below give the lock times measured on the RTL. The bounds and lengths
 of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 70 ms), hold-offset (14 to 66 ms), holdover-100ppm (4 to
-30 ms), bit-errors (8 to 26 ms) and hop-both-coarse (24 to 90 ms) were raised for that reason. The five
+30 ms), bit-errors (8 to 26 ms), hop-both-coarse (24 to 90 ms), reset-leader (8 to 12 ms, with a relock
+window of 45 ms instead of 26 ms and a length of 70 ms), the relock window of reset-follower (28 to
+45 ms, with a length of 65 ms) and sleep-one-side (8 to 24 ms) were raised for that reason. The five
 tests added with the settle window take the target of 300 ms as their bound.
 
 Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
@@ -1328,22 +1330,22 @@ the error is the follower's phase error at the leader's first message.
        both sides
      - Lock within 90 ms, at least one coarse step. A slot must end the coarse step and start hop 16
    * - reset-leader
-     - large, 8, 46 ms
+     - large, 8, 70 ms
      - +40 ppm, error 7 cycles, loss count 8. The leader is reset at 0.7 of a frame after its slot 30 and
        released so that its new grid lies 150 cycles after the old one, after about 6 ms without a message
-     - Lock within 8 ms, then an unlock and a new lock at the follower, with the slot error not compared
-       for 26 ms from the reset. The leader must be reset
+     - Lock within 12 ms, then an unlock and a new lock at the follower, with the slot error not compared
+       for 45 ms from the reset. The leader must be reset
    * - reset-follower
-     - large, 8, 40 ms
+     - large, 8, 65 ms
      - Leader b, -40 ppm, offset 30 ticks, error -6 cycles. The follower is reset half a frame after its
        slot 24 and released so that it needs a coarse step of one sample and 120 cycles of fine steering
      - Lock within 8 ms, a new lock after the reset, at least one coarse step, with the slot error not
-       compared for 28 ms from the reset. The follower must be reset
+       compared for 45 ms from the reset. The follower must be reset
    * - sleep-one-side
      - large, 8, 36 ms
      - +50 ppm, error 5 cycles, sleep after 160 quiet samples. The follower's scene is silent from 8 to 30
        ms
-     - Lock within 8 ms. The follower must fall asleep while locked
+     - Lock within 24 ms. The follower must fall asleep while locked
    * - latency
      - large, 16, 73 ms
      - +50 ppm, error 4,009 cycles, so that a coarse step of one sample leaves 9 cycles. The leader sleeps
@@ -1372,6 +1374,26 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - Largest slot error after lock (cycles)
      - Follower slots compared
      - Case reached
+   * - lock-hop4
+     - 16.752
+     - 3.0
+     - 56
+     - One coarse step
+   * - lock-hop32
+     - 48.002
+     - 4.8
+     - 14
+     - One coarse step
+   * - hold-offset0
+     - 6.002
+     - 6.4
+     - 30
+     - None beyond the expectations
+   * - holdover
+     - 7.002
+     - 8.4
+     - 40
+     - 10 follower slots without a message in the loss window, locked at its start
    * - holdover-100ppm
      - 20.502
      - 1.6
@@ -1400,11 +1422,48 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 2.4
      - 35
      - As overlap-lock, at 0.993 ms
+   * - hop-one-side
+     - 6.002
+     - 6.3
+     - 12
+     - The follower at hop 12 from 12.948 ms
+   * - hop-both
+     - 6.001
+     - 5.4
+     - 28
+     - Both sides at hop 16 from 15.947 ms
+   * - hop-both-coarse
+     - 61.501
+     - 2.1
+     - 37
+     - The slot at 1.482 ms ends a coarse step of 2 samples and starts hop 16
+   * - sleep-one-side
+     - 16.002
+     - 3.4
+     - 38
+     - The follower asleep from 18.816 ms while locked
+   * - role-conflict
+     - None
+     - None
+     - 0
+     - Both sides leaders, then both followers
+   * - slew-loss-hop32 (``bil-full``)
+     - 134.002
+     - 2.7
+     - 83
+     - The leader message at 70.493 ms lost while the follower was unlocked with an error of -48 cycles and
+       a frequency word of -29,952, about half way to the lock at 136.515 ms. No coarse step
    * - bit-errors
      - 19.501
      - 2.2
      - 18
      - Four discards at the follower (side a), before its lock
+
+hold-offset (small build), lock-full-hop4, lock-full-hop32, latency and activity were not run with the
+settle window.
+
+sleep-one-side was run with its earlier bound of 8 ms, which its lock time exceeded, and passed every
+other check. The bound was then raised to 24 ms, and the test was not run again.
 
 holdover-long-hop32 was also run once with gains of 8 and 12 at hop 32, before one setting was chosen for
 hops 12 to 32, and then locked after 88.0 ms with a largest slot error of 10.2 cycles over 19 slots.
