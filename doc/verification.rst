@@ -1329,6 +1329,11 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 6.3
      - 12
      - The follower at hop 12 from 12.948 ms
+   * - reset-leader
+     - 8.502
+     - 8.2
+     - 31
+     - Leader reset at 15.835 ms, unlock at 19.485 ms and a new lock at 51.518 ms
    * - hop-both
      - 6.001
      - 5.4
