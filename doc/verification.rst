@@ -1334,6 +1334,11 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 8.2
      - 31
      - Leader reset at 15.835 ms, unlock at 19.485 ms and a new lock at 51.518 ms
+   * - reset-follower
+     - 6.001
+     - 7.7
+     - 25
+     - Follower reset at 12.750 ms and a new lock at 44.515 ms
    * - hop-both
      - 6.001
      - 5.4
