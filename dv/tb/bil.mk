@@ -32,8 +32,8 @@ BIL_LIST := \
 
 # a locked follower that runs the program of test-top-latency or test-top-activity
 BIL_WORKLOAD_LIST := \
-	latency:large:85 \
-	activity:large:110
+	latency:large:150 \
+	activity:large:185
 BIL_LIST += $(BIL_WORKLOAD_LIST)
 
 # up to 300 ms of acquisition each, on a binary without coverage and outside make test

@@ -579,11 +579,13 @@ TESTS = {
     "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 65.0, 8.0, 45.0, {}),
     "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 24.0, 0,
                            {"sleep_samples": 160}),
-    # the activity window starts 10 ms into its program, so that program waits 3 ms for the lock
-    "bil-latency": (lambda t: t_follower_workload(t, LATENCY_BODY, 0.0), "large", LATENCY_SEED, 16, "a", 50.0,
-                    0, 4.0, 12.0, 0, {"sleep_samples": 24}),
-    "bil-activity": (lambda t: t_follower_workload(t, ACTIVITY_BODY, 3.0), "large", ACTIVITY_SEED, 16, "a",
-                     50.0, 0, 4.0, 12.0, 0, {"sleep_samples": 24}),
+    # With the settle window the follower at hop 16 and 50 ppm locks only once its integral carries the
+    # drift, which takes a few tens of ms from a zero integral. Both workloads therefore start 65 ms after
+    # the release, past the 60 ms lock bound, so the whole measured program runs on a locked follower.
+    "bil-latency": (lambda t: t_follower_workload(t, LATENCY_BODY, 65.0), "large", LATENCY_SEED, 16, "a", 50.0,
+                    0, 4.0, 60.0, 0, {"sleep_samples": 24}),
+    "bil-activity": (lambda t: t_follower_workload(t, ACTIVITY_BODY, 65.0), "large", ACTIVITY_SEED, 16, "a",
+                     50.0, 0, 4.0, 60.0, 0, {"sleep_samples": 24}),
     # the new tests take the lock target of 300 ms as their bound, and their lengths leave room for the
     # acquisition and the holdover
     "bil-holdover-at-lock": (t_holdover_at_lock, "large", 87, 8, "a", 100.0, 0, 45.0, 300.0, 0, {}),
