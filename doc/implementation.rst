@@ -218,8 +218,9 @@ Results
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The synthesis
-figures of the whole block and of ``wci_bil`` alone were taken in a copy of the repository at commit
-df38669, whose ``rtl/`` and ``syn/`` folders equal those of the current tree.
+figures of the whole block were taken in a copy of the repository at commit d883172, whose ``syn/``
+folder equals that of the current tree and whose ``rtl/`` folder differs from it only in cover points of
+``wci_bil``, which synthesis leaves out.
 
 Large build
 -----------
@@ -231,19 +232,19 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 166,507
+     - 166,676
      - ``make synth``
    * - Area, standard cells
-     - 2.82 mm²
+     - 2.83 mm²
      - ``make synth``
    * - Area, SRAM macros (2 x 256x48, 8 x 512x32)
      - 0.78 mm²
      - ``make synth``
    * - Flops
-     - 25,800
+     - 25,865
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
-     - 567
+     - 572
      - ``make synth``
    * - Worst setup slack, slow corner
      - +3.474 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
@@ -275,7 +276,7 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 163,216
+     - 163,886
      - ``make synth SYN_BUILD=small``
    * - Area, standard cells
      - 3.11 mm²
@@ -284,10 +285,10 @@ Small build
      - 0.14 mm²
      - ``make synth SYN_BUILD=small``
    * - Flops
-     - 33,228
+     - 33,293
      - ``make synth SYN_BUILD=small``
    * - Clock gates
-     - 997
+     - 1,002
      - ``make synth SYN_BUILD=small``
    * - Worst setup slack, slow corner
      - +3.946 ns (``pdm_data_i`` to a CIC integrator)
@@ -320,9 +321,9 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - Behind a local gate
      - Area (µm²)
    * - ``wci_ctl``
-     - 2,281
-     - 1,974
-     - 168,680
+     - 2,345
+     - 2,038
+     - 174,818
    * - ``wci_pdm``
      - 2,613
      - 1,564
@@ -342,11 +343,11 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_feat``
      - 952
      - 0
-     - 193,782
+     - 194,100
    * - ``wci_tree``
      - 1,119
      - 0
-     - 795,617
+     - 795,478
    * - ``wci_arb``
      - 165
      - 0
@@ -362,22 +363,22 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_stim``
      - 2,650
      - 0
-     - 444,961
+     - 446,587
    * - ``wci_link``
      - 742
      - 0
      - 65,372
    * - ``wci_bil``
-     - 294
+     - 295
      - 0
-     - 61,169
+     - 59,197
    * - top level (``wci_reset_sync``)
      - 3
      - 0
      - 
    * - total
-     - 25,800
-     - 14,044
+     - 25,865
+     - 14,108
      -
 
 Units alone
@@ -523,10 +524,10 @@ build) and checked with ``make pnr-report``. Every layout in the tables below us
 They were made three at a time with two to four threads each, in several copies of the repository:
 
 * The layouts of ``wci_ctl`` of both builds ran with ``make pnr-<build>-ctl NUM_CORES=2`` in a copy
-  checked out at commit 71efc4f, and the layout of ``wci_bil`` ran in the same way in a copy at df38669.
-  The ``rtl/`` and ``syn/`` folders at df38669 equal those of the current tree. At 71efc4f they differ
-  from it only in ``rtl/bil/wci_bil.sv``, which ``wci_ctl`` does not instantiate, so the ``wci_ctl``
-  layouts stand for the current RTL.
+  checked out at commit cad5797, and the layout of ``wci_bil`` ran in the same way in a copy at b663a56.
+  At cad5797 the ``rtl/`` and ``syn/`` folders differ from the current tree only in cover points of
+  ``wci_bil``, which synthesis leaves out. At b663a56 they differ from it also in the reset values of the
+  BIL block, which only ``wci_ctl`` uses, so both layouts stand for the current RTL.
 * The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
   copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
   and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders
@@ -552,9 +553,8 @@ layout in the tables below was stopped or continued.
 
 ``make synth SYN_TOP=wci_fft SYN_BUILD=small`` on the RTL of the release writes the same netlist and
 constraints, byte for byte, as the synthesis step of the large-build layout of ``wci_fft``, so that
-layout serves the small build as well. The same holds for ``wci_bil`` at df38669, where ``1_2_yosys.v``
-and ``1_2_yosys.sdc`` of ``make synth SYN_TOP=wci_bil`` are equal in both builds and equal to those of
-the synthesis step of its layout.
+layout serves the small build as well. The same holds for ``wci_bil`` at b663a56, where ``1_2_yosys.v``
+of ``make synth SYN_TOP=wci_bil SYN_BUILD=small`` is equal to that of the synthesis step of the layout.
 
 Large build
 ~~~~~~~~~~~
@@ -593,10 +593,10 @@ Large build
      - +0.358 / +0.190
      - pass
    * - ``wci_ctl``
-     - 11,073
-     - 535,905
-     - +3.537 / +5.101
-     - +0.271 / +0.186
+     - 11,482
+     - 546,772
+     - +2.562 / +5.145
+     - +0.177 / +0.144
      - pass
    * - ``wci_fe``
      - 11,934
@@ -641,10 +641,10 @@ Large build
      - +0.464 / +0.189
      - pass
    * - ``wci_bil``
-     - 4,698
-     - 193,728
-     - +2.548 / +5.224
-     - +0.286 / +0.151
+     - 5,114
+     - 204,263
+     - +2.674 / +5.330
+     - +0.370 / +0.149
      - pass
 
 Small build
@@ -696,10 +696,10 @@ Small build
      - +0.462 / +0.192
      - pass
    * - ``wci_ctl``
-     - 11,044
-     - 539,064
-     - +2.927 / +5.098
-     - +0.392 / +0.163
+     - 11,752
+     - 550,824
+     - +1.861 / +5.091
+     - +0.304 / +0.172
      - pass
    * - ``wci_feat``
      - 12,669
@@ -732,11 +732,16 @@ Small build
      - +0.478 / +0.196
      - pass
    * - ``wci_bil``
-     - 4,698
-     - 193,728
-     - +2.548 / +5.224
-     - +0.286 / +0.151
+     - 5,114
+     - 204,263
+     - +2.674 / +5.330
+     - +0.370 / +0.149
      - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_bil SYN_BUILD=small``)
+
+The layouts of ``wci_ctl`` at cad5797 ran side by side with the layout of ``wci_bil``, the syntheses
+of the whole block and several simulations, at a load average of 7 to 12 on eight cores. Their whole
+flows took about 62 minutes in the large build and 50 minutes in the small build, and that of ``wci_bil``
+22 minutes. The run-time and violation tables below are from the earlier layouts of these units.
 
 The small-build ``wci_ctl`` at 71efc4f ran beside the large-build ``wci_ctl``, the layout of ``wci_bil``,
 both syntheses of the whole block and the gate-level runs. Its router went through three passes (9,866,

@@ -53,8 +53,9 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
 - Bilateral synchronization (wci_bil): a follower processor locks its slot grid to a leader's plus an
   interaural offset through 42-bit messages over a binaural radio port. Fine corrections of one cycle
   per sample and coarse steps of whole samples keep every tick of every sample, a proportional-integral
-  loop with shift gains freezes its integral while saturated, and lock, holdover, loss, role conflict
-  and hop mismatch have status bits and interrupts. With the role off the unit gets no clock edge.
+  loop with shift gains freezes its integral while saturated, lock waits for an error that is both
+  small and settled, a holdover runs on the integral alone, and lock, holdover, loss, role conflict and
+  hop mismatch have status bits and interrupts. With the role off the unit gets no clock edge.
 - APB4 registers with shadow copies and a commit at the frame boundary, double-buffered tables, one
   clock gate per unit, sleep on silence and one interrupt.
 - Two builds from one RTL: large (`rtl/wci_large.f`) and small (`rtl/wci_small.f`, one microphone,
@@ -90,15 +91,12 @@ timed by `make synth` of the whole block.
 ## Status
 
 Release 1.0 with bilateral synchronization, the first feature after it. Every feature above is in the
-RTL, the small build with the sizes and options of its list item, every test passes but the one listed
-below as a missed target, and every unit of both builds has a passing layout. The latency and activity targets are measured on a single processor
+RTL, the small build with the sizes and options of its list item, every test passes, and every unit of
+both builds has a passing layout. The latency and activity targets are measured on a single processor
 and on a locked follower. The specification bounds the record timing of wci_stim over its legal
 settings, and the top-level tests measure the worst cases against those bounds.
 
-One target is missed. When messages are lost shortly after the follower has locked, at a crystal offset of
-80 ppm or more, its slots drift past the 32 cycles allowed once locked (46.1 cycles in holdover-100ppm,
-which fails and is listed in `dv/known_failures.txt`). The other known issues below are limits of the
-tests, of the measurements and of the sign-off runs. None of them is a missing feature, a loss or
+The known issues below are limits of the tests, of the measurements and of the sign-off runs. None of them is a missing feature, a loss or
 corruption of data, or a hang.
 
 ## Measured results
@@ -110,15 +108,16 @@ corruption of data, or a hang.
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency` |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
-| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), flop bits per instance from Yosys `proc` and `flatten`, local row gates inferred from the window and not probed | at most 8 % over 0.5 s | 1.60 % over 0.5 s (9.95 % with gated rows counted at their parent clock) | `activity-full` |
-| Enabled flop-cycles, same workload and basis over 80 ms | | 1.60 % of 25,449 flops (9.95 % with gated rows counted at their parent clock), wci_bil without a clock edge in the window | `test-top-activity` |
+| Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), edges counted at every clock gate instance (unit, row and table gates) and weighted by the flops that Yosys places behind it after `proc` and `flatten` | at most 8 % over 0.5 s | 1.60 % over 0.5 s | `activity-full` |
+| Enabled flop-cycles, same workload and basis over 80 ms | | 1.60 % of 25,514 flops, wci_bil without a clock edge in the window. The 14,118 flops behind row and table gates add 0.004 %, and every row and table gate meets its own edge count for a window without writes (none, or the count that follows from the samples) | `test-top-activity` |
+| Edges of a table row written inside the window | equal to the writes, none at the other rows | 2 edges for 2 writes to one electrode map row, none at the other 21 | `test-top-activity-row-write` |
 | Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 % (9.97 %), with 265 of the 1,279 sample periods of the window corrected by a cycle | `test-bil-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.47 ns large, +3.95 ns small | `synth` |
-| Cells, flops and area, large build | | 166,507 cells, 25,800 flops, 2.82 mm2 plus 0.78 mm2 of SRAM | `synth` |
-| Cells and flops, small build | | 163,216 cells, 33,228 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 13 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.151 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_bil and wci_ctl are on the current RTL, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Cells, flops and area, large build | | 166,676 cells, 25,865 flops, 572 clock gates, 3.61 mm2 with the 10 SRAM macros | `synth` |
+| Cells and flops, small build | | 163,886 cells, 33,293 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 13 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.144 ns (wci_ctl, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_bil (5,114 instances, setup +2.674 ns, hold +0.149 ns) and of wci_ctl (large 11,482 instances, +2.562 and +0.144 ns, small 11,752 instances, +1.861 and +0.172 ns) are on the current RTL, and the two builds' netlists of wci_bil were compared equal again with `cmp`, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles), e2e-small (small, 4,737,808 cycles) and telemetry (both builds) pass on the netlists of the current RTL | `gl-test`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 22 of 22 cover points (wci_bil 99.7 % of lines and 92.6 % of branches) | `coverage` |
@@ -131,7 +130,7 @@ corruption of data, or a hang.
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
 | Forward link bits on the 2 Mb/s grid (32 cycles a bit, or 31 or 33 for the one bit of a sample with a fine correction), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests and of both sides of the two-processor tests | `test` |
 | Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 212 ms at hop 4 and 278 ms at hop 32 on the RTL. The model against an independent simulation gives 212 and 46 ms at hop 4 (slowest and widest initial phase) and 178 and 172 ms at hop 32 | `bil-full`, `test-bil-model` |
-| Follower slots once locked, against the leader's slots plus the offset | within 32 cycles | missed: 46.1 cycles in holdover-100ppm, a ten-slot message loss two slots after lock at 100 ppm. At most 17.4 cycles over the other 12 two-processor tests that lock (holdover at 40 ppm), and at most 25.7 cycles in the model's self-test | `test-bil-holdover-100ppm`, `test` (`test-bil-*`), `test-bil-model` |
+| Follower slots once locked, against the leader's slots plus the offset, through a holdover of up to the loss count of slots from any message after lock, the lock message included | within 32 cycles | at most 11.8 cycles over the 288 cases of the sweep (hops 4, 8, 16 and 32, 40 and 100 ppm of either sign, 18 initial phases, holdovers of 1 to 7 lost messages from the lock message and each of the 20 after it), and at most 8.4 cycles over the two-processor tests that lock (holdover, at 40 ppm). holdover-100ppm gives 1.6 cycles, holdover-at-lock 1.4 and holdover-long-hop32 0.7 | `bil-sweep`, `test-bil-sweep`, `test` (`test-bil-*`) |
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
@@ -150,7 +149,6 @@ corruption of data, or a hang.
 | The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
 | An image parity error is not provoked at the top level | The block computes parity on every host write, so only the depth bound raises the image-error interrupt in irq-image-error |
-| The activity check infers the local clock gates from the window instead of probing them | The window has no host write or commit, which the check confirms, so those gates see no edge except the FFT history rows |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
 | In the random-configuration tests the implant checks the looser of the old and the new rules (gap, spacing, widths and charge limits) from a commit until the first frame under the new values | The frames around a commit can carry either configuration. A frame that meets only the rules it was not made under is caught by the model comparison alone (Top-level verification, section Random configurations) |
 | The random-configuration tests check the set at which a new mixer gain takes effect only when the commit falls in sound | The commits fall at random times and the stimulus has silences, where a gain taken one set early or late gives the same samples. The decimator and mixer checks report how many changes they timed (Top-level verification, section Random configurations) |
@@ -162,10 +160,15 @@ corruption of data, or a hang.
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
-| holdover-100ppm fails: the slot error during a holdover shortly after lock exceeds the 32-cycle bound at large crystal offsets | At the reset settings the follower locks while its integral holds a few per cent of the drift, and in holdover the frequency word becomes the integral, so most of the drift is no longer corrected. With a ten-slot loss two slots after lock the error reached 46.1 cycles at 100 ppm, and the bit-exact model gives 38.6 cycles at 80 ppm. The loss must start about 18 ms after lock for the error to stay within 32 cycles at hop 8. The holdover test of the suite runs at 40 ppm (17.4 cycles). Two changes were tried in the bit-exact model only, not in the RTL. Reset settings of ki_shift 10 and lock_count 24 keep such a holdover within 20.5 cycles at hop 8, but slow the locks past the bounds of the suite's lock tests. A rule in which a locked holdover keeps W and the integral takes W keeps the lock times and gives at most 31.7 cycles over hop 4, 8 and 32 and 40 to 100 ppm, but 32.7 cycles at hop 8 and 100 ppm for initial errors of 14 to 16 cycles when messages stop at the moment of lock |
 | The two 300 ms lock runs are outside `make test` | Each takes about 16 minutes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and `make bil-full` runs the worst case. lock-full-hop32 locked in 278 ms against 300 ms |
 | In the two-processor tests the zero-crossing filters and telemetry are off and no frame is cut by a reset | Each side's frames are compared with the top-level reference model on the side's own timebase, but the rules for dropped zero-crossing stamps, frames cut by a reset and telemetry time-outs in ticks of a steered side are not reached there. The stamps are covered by the sel unit test with coarse steps |
 | The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
+| The sweep of the loop settings ran hops 4, 8, 16 and 32 only | The settings are given per hop range, and the hops at the edges of the ranges (5, 6, 11 and 12) and in between were not simulated. The sweep and `test-bil-model` share the independent two-processor simulation, so a misreading of the specification common to it and the bit-exact model would show in neither (Top-level verification, section Bilateral synchronization) |
+| The lock bounds of several two-processor tests were raised with the settle window | They are test parameters chosen for short runs, not the specification's 300 ms, which none exceeds. The settle window holds the lock off until the integral carries the drift, so lock-hop4, lock-hop32, hold-offset, holdover-100ppm, bit-errors, hop-both-coarse, reset-leader, sleep-one-side, latency and activity got longer bounds and runs, each with its reason in `dv/tests/cases/gen_bil.py` |
+| holdover and holdover-100ppm program a loss count of 16 instead of the setting of 8 | Their ten-slot loss would otherwise unlock the follower as specified, and the tests would no longer hold over. holdover-at-lock and holdover-long-hop32 run the longest holdover that the setting allows, 7 slots |
+| The activity figure alone cannot show a row gate stuck at its unit enable | Row and table gates hold few flops (110 in the electrode map), so such a fault moves the figure by about 0.0003 %. It is caught by the per-gate edge rule of the activity check, which a planted fault on a copy confirmed (Mutation testing, section Planted fault) |
+| The gate edge probes are left out of the gate-level runs | The netlist has no clock gate wrapper to bind them to |
+| The gate edge rules of the activity check match gate names by pattern, and the row-write check knows the electrode map addresses only | A new gate whose edges follow the samples fails the check until a rule is written for it, and never passes unchecked |
 | The cover tasks of the timebase and wci_bil proofs start from any state that meets the proved properties, not from reset | Each correction case is thousands of cycles from reset, and a steering message ends more than 3,000 cycles after reset, so the covers show that the cases are consistent with the invariants, not that they are reached from reset |
 
 What was not run for this release is listed in Washoe-CI implementation, section Not run.
