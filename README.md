@@ -79,8 +79,8 @@ bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy.
 
 The release targets run outside CI: `make synth` (the whole block), `make pnr` (the layout of every
 unit of both builds, each checked by `make pnr-report`), `make gl-test` and `make gl-reset` (the synthesized netlist), and
-`make activity-full` (the 0.5 s activity workload) and `make bil-full` (the two 300 ms lock runs of
-bilateral synchronization). They need the OpenROAD flow scripts (`FLOW_HOME`,
+`make activity-full` (the 0.5 s activity workload), `make bil-full` (the three 300 ms lock runs of
+bilateral synchronization) and `make bil-sweep` (the whole sweep of the loop settings in the model). They need the OpenROAD flow scripts (`FLOW_HOME`,
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
 
@@ -129,7 +129,7 @@ corruption of data, or a hang.
 | Reset in mid-traffic, with an access in the first cycle after it ends | passes | reset, reset-small and dr5-reset-hop4 pass. Every reset falls while the implant holds pulses due after it, and the first write completes without error two cycles after the release | `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
 | Forward link bits on the 2 Mb/s grid (32 cycles a bit, or 31 or 33 for the one bit of a sample with a fine correction), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests and of both sides of the two-processor tests | `test` |
-| Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 212 ms at hop 4 and 278 ms at hop 32 on the RTL. The model against an independent simulation gives 212 and 46 ms at hop 4 (slowest and widest initial phase) and 178 and 172 ms at hop 32 | `bil-full`, `test-bil-model` |
+| Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 211 ms at hop 4 and 254 ms at hop 32 on the RTL, and 134 ms at hop 32 with one leader message lost in the middle of the slew (slew-loss-hop32). Over the 288 cases of the sweep at most 211.25 ms at hop 4, 216.5 ms at hop 8, 250 ms at hop 16 and 254 ms at hop 32 | `bil-full`, `bil-sweep` |
 | Follower slots once locked, against the leader's slots plus the offset, through a holdover of up to the loss count of slots from any message after lock, the lock message included | within 32 cycles | at most 11.8 cycles over the 288 cases of the sweep (hops 4, 8, 16 and 32, 40 and 100 ppm of either sign, 18 initial phases, holdovers of 1 to 7 lost messages from the lock message and each of the 20 after it), and at most 8.4 cycles over the two-processor tests that lock (holdover, at 40 ppm). holdover-100ppm gives 1.6 cycles, holdover-at-lock 1.4 and holdover-long-hop32 0.7 | `bil-sweep`, `test-bil-sweep`, `test` (`test-bil-*`) |
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
@@ -160,7 +160,7 @@ corruption of data, or a hang.
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
-| The two 300 ms lock runs are outside `make test` | Each takes about 16 minutes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and `make bil-full` runs the worst case. lock-full-hop32 locked in 278 ms against 300 ms |
+| The three 300 ms lock runs and the whole sweep are outside `make test` | Each lock run takes about 16 minutes and the sweep about 10 minutes on three processes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and four cases of the sweep (`test-bil-sweep`). `make bil-full` runs the worst cases, and lock-full-hop32 locked in 254 ms against 300 ms |
 | In the two-processor tests the zero-crossing filters and telemetry are off and no frame is cut by a reset | Each side's frames are compared with the top-level reference model on the side's own timebase, but the rules for dropped zero-crossing stamps, frames cut by a reset and telemetry time-outs in ticks of a steered side are not reached there. The stamps are covered by the sel unit test with coarse steps |
 | The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
 | The sweep of the loop settings ran hops 4, 8, 16 and 32 only | The settings are given per hop range, and the hops at the edges of the ranges (5, 6, 11 and 12) and in between were not simulated. The sweep and `test-bil-model` share the independent two-processor simulation, so a misreading of the specification common to it and the bit-exact model would show in neither (Top-level verification, section Bilateral synchronization) |
