@@ -229,4 +229,4 @@ COVERAGE_RUNS := \
 .PHONY: coverage
 coverage:
 	@python3 dv/coverage/coverage.py --build-dir $(BUILD_DIR) --out $(BUILD_DIR)/coverage \
-		--tests "$(filter-out test-gates-% test-bil-model,$(TESTS))" $(COVERAGE_RUNS)
+		--tests "$(filter-out test-gates-% $(MODEL_TESTS),$(TESTS))" $(COVERAGE_RUNS)

@@ -1,4 +1,6 @@
-TESTS += test-bil-model test-bil-sweep
+# tests of the models alone, which leave no coverage of the RTL
+MODEL_TESTS := test-bil-model test-bil-sweep
+TESTS += $(MODEL_TESTS)
 
 # the reference model of wci_bil against an independent simulation of two processors, no RTL
 .PHONY: test-bil-model
