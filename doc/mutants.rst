@@ -141,10 +141,13 @@ changed lines of wci_ctl are port connections of the new synchronizer instances 
 The rows were committed before any of them was run. ``dv/mutants/run.py --units bil ctl`` then killed
 every row of the two units but the waived m29.
 
-All 46 rows build, and 23 of them are control rows. The last complete ``.ci/run``, in a clean clone on a
-machine with a load average of about 10 on eight cores, killed 42 rows. m05 and m29 survived under their
-waivers, and m32 and m33 survived as known issues with their proofs passing. The rows took 414 s of wall
-time with eight jobs. Before bilateral synchronization, the 30 rows took 257 s on an otherwise idle machine.
+A seventh draw for the settle window of the lock rule, ``draw.py --units bil --rows 2 --changed-since
+563d4d7`` (563d4d7 is the last commit before the change), took m55 (control) and m56 from 7 candidate
+lines. The rows were committed before any of them was run, and both were killed.
+
+All 48 rows build, and 24 of them are control rows. The last run, ``make mutants`` in the tree of a clean-clone
+``.ci/run`` after its tests, killed 44 rows. m05 and m29 survived under their waivers, and m32 and m33
+survived as known issues with their proofs passing. The rows took 306 s of wall time with eight jobs. Before bilateral synchronization, the 30 rows took 257 s on an otherwise idle machine.
 Several rows were drawn on lines that later edits moved (m33 from 41 to 43, for example), and the run
 places each of them by its text.
 

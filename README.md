@@ -103,7 +103,7 @@ corruption of data, or a hang.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 81 of 82 passed in the last recorded `.ci/run` on a clean clone (13 unit tests, 47 top-level tests, 5 gates-open comparisons, 16 two-processor tests and the self-test of the bil model). holdover-100ppm fails as a known issue, the missed holdover target above | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 88 of 88 passed in the last `.ci/run` on a clean clone (13 unit tests, 48 top-level tests, 5 gates-open comparisons, 20 two-processor tests, the self-test of the bil model and the short sweep of the loop settings) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency` |
@@ -111,7 +111,7 @@ corruption of data, or a hang.
 | Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), edges counted at every clock gate instance (unit, row and table gates) and weighted by the flops that Yosys places behind it after `proc` and `flatten` | at most 8 % over 0.5 s | 1.60 % over 0.5 s | `activity-full` |
 | Enabled flop-cycles, same workload and basis over 80 ms | | 1.60 % of 25,514 flops, wci_bil without a clock edge in the window. The 14,118 flops behind row and table gates add 0.004 %, and every row and table gate meets its own edge count for a window without writes (none, or the count that follows from the samples) | `test-top-activity` |
 | Edges of a table row written inside the window | equal to the writes, none at the other rows | 2 edges for 2 writes to one electrode map row, none at the other 21 | `test-top-activity-row-write` |
-| Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 % (9.97 %), with 265 of the 1,279 sample periods of the window corrected by a cycle | `test-bil-activity` |
+| Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 %, with 256 of the 1,279 sample periods of the window corrected by a cycle, the follower locked 32.6 ms before the window | `test-bil-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.47 ns large, +3.95 ns small | `synth` |
@@ -120,8 +120,8 @@ corruption of data, or a hang.
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 13 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.144 ns (wci_ctl, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_bil (5,114 instances, setup +2.674 ns, hold +0.149 ns) and of wci_ctl (large 11,482 instances, +2.562 and +0.144 ns, small 11,752 instances, +1.861 and +0.172 ns) are on the current RTL, and the two builds' netlists of wci_bil were compared equal again with `cmp`, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles), e2e-small (small, 4,737,808 cycles) and telemetry (both builds) pass on the netlists of the current RTL | `gl-test`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
-| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 22 of 22 cover points (wci_bil 99.7 % of lines and 92.6 % of branches) | `coverage` |
-| Mutants | 46 rows, 23 of them control, at most two waived | 42 killed, 2 waived as proven equivalent (m05, m29), 2 survivors proven equivalent (m32, m33) listed as known issues | `mutants` |
+| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 24 of 24 cover points (wci_bil 99.7 % of lines and 93.8 % of branches) | `coverage` |
+| Mutants | 48 rows, 24 of them control, at most two waived | 44 killed, 2 waived as proven equivalent (m05, m29), 2 survivors proven equivalent (m32, m33) listed as known issues | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) | proved | 6 of 6 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
@@ -134,7 +134,7 @@ corruption of data, or a hang.
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,655 s (44 minutes), with an earlier `.ci/run` of another clone beside it for its first 11 minutes and other simulations throughout, at a load average of about 10 on the 8 cores. No run on an idle machine was made on the current tree | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,504 s (42 minutes) for lint, elab and every test on 8ad8f53, beside layouts, gate-level runs and the long lock runs at a load average of about 11 on the 8 cores. Its coverage step then failed because the new model test had no coverage file, and after that fix `make coverage formal mutants` passed in the same tree in 496 s. No whole `.ci/run` was made on the final tree | `.ci/run` |
 
 ## Known issues
 
