@@ -253,7 +253,7 @@ delayed. The error of the last steering message is held in BIL_PHASE.
 Loop
 ----
 
-The loop state is the lock flag, a run count of errors within the lock window, the integral I, the
+The loop state is the lock flag, a run count of settled errors within the lock window, the integral I, the
 frequency word W and the accumulator S. I and W are in units of 2^-16 cycles per sample and are clamped
 to -65,536 to 65,536 (one cycle per sample). All shifts below are arithmetic and round toward minus
 infinity.
@@ -276,8 +276,8 @@ For each steering message, at the tick that closes its burst:
 The unit counts its own slots since the last steering message, saturating at 255. A steering message
 clears the count, and a message judged in a slot cycle clears it instead of that slot's increment, so
 that slot has no check below. At every slot at which the count is at least interval + 1 (one
-opportunity without a steering message), W becomes I, so no phase correction is made without a message
-and the frequency is held (holdover). At every slot at which the count is at least loss_count, a locked
+opportunity without a steering message), W becomes I and I is left unchanged, so no phase correction is
+made without a message and the frequency is held (holdover). At every slot at which the count is at least loss_count, a locked
 unit becomes unlocked, clears the run count and gives ``unlock_event``. Both compare with the count
 after the slot's increment, so a commit that lowers interval or loss_count acts at the next slot.
 
