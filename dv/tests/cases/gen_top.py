@@ -843,6 +843,7 @@ def t_activity_row_write(test, channel=5, writes=2):
     test.mark("gates_end")
     test.setup["checks"] += ["gate_writes"]
 
+
 def chain_tree(depth, strategy_count):
     """Branches on every level down to depth, both children of a branch on the next level."""
     nodes = {}
