@@ -6,6 +6,7 @@ package wci_cfg_pkg;
   localparam int unsigned MIC_COUNT = 1;
   localparam bit HAS_BEAMFORMER = 1'b0;
   localparam bit HAS_ACCESSORY = 1'b0;
+  localparam bit HAS_ACOUSTIC = 1'b0;
 
   // channels and electrodes
   localparam int unsigned CHANNEL_COUNT = 16;

@@ -92,9 +92,10 @@ package wci_pkg;
     UNIT_MAP  = 4'd8,
     UNIT_STIM = 4'd9,
     UNIT_LINK = 4'd10,
-    UNIT_BIL  = 4'd11
+    UNIT_BIL  = 4'd11,
+    UNIT_ACO  = 4'd12
   } wci_unit_e;
-  localparam int unsigned UNIT_COUNT = 12;
+  localparam int unsigned UNIT_COUNT = 13;
 
   // register blocks, one per unit, 0x20 bytes apart from REG_BLOCK_BASE
   typedef enum logic [3:0] {
@@ -110,9 +111,12 @@ package wci_pkg;
     BLOCK_MAP  = 4'd9,
     BLOCK_STIM = 4'd10,
     BLOCK_LINK = 4'd11,
-    BLOCK_BIL  = 4'd12
+    BLOCK_BIL  = 4'd12,
+    BLOCK_ACO  = 4'd13,
+    BLOCK_ACO_SECTION1 = 4'd14,
+    BLOCK_ACO_SECTION2 = 4'd15
   } wci_block_e;
-  localparam int unsigned BLOCK_COUNT = 13;
+  localparam int unsigned BLOCK_COUNT = 16;
   localparam logic [APB_ADDR_W-1:0] REG_BLOCK_BASE = 16'h0100;
 
   // live registers
@@ -133,6 +137,7 @@ package wci_pkg;
   localparam logic [APB_ADDR_W-1:0] ADDR_BIL_FREQ = 16'h0038;
   localparam logic [APB_ADDR_W-1:0] ADDR_BIL_DISCARD = 16'h003C;
   localparam logic [APB_ADDR_W-1:0] ADDR_BIL_PEER = 16'h0040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACO_STATUS = 16'h0044;
 
   // table regions, reached over the configuration bus, by address bits 15:12
   localparam logic [3:0] REGION_ENV = 4'h1;
@@ -140,6 +145,7 @@ package wci_pkg;
   localparam logic [3:0] REGION_MAP = 4'h3;
   localparam logic [3:0] REGION_STIM = 4'h4;
   localparam logic [3:0] REGION_LINK = 4'h5;
+  localparam logic [3:0] REGION_ACO = 4'h6;
   localparam logic [1:0] REGION_TREE = 2'b10;
 
   localparam logic [31:0] BLOCK_ID = 32'h5743_0100;
@@ -209,7 +215,7 @@ package wci_pkg;
     sample_t accessory;
   } wci_mic_set_t;
 
-  // fe to fft and sel, one per sample tick
+  // fe to fft and sel, and the acoustic sample from fe to aco, one per sample tick
   typedef struct packed {
     logic valid;
     sample_t value;
@@ -372,6 +378,14 @@ package wci_pkg;
     wci_bil_peer_t peer;
   } wci_bil_status_t;
 
+  typedef struct packed {
+    logic output_on;
+    logic settled;
+    logic overflow_event;
+    logic overload_event;
+    logic clip_event;
+  } wci_aco_status_t;
+
   // top-level status outputs
   typedef struct packed {
     logic asleep;
@@ -392,9 +406,10 @@ package wci_pkg;
     IRQ_BIL_CONFLICT = 4'd7,
     IRQ_BIL_MISMATCH = 4'd8,
     IRQ_BIL_LOCK     = 4'd9,
-    IRQ_BIL_UNLOCK   = 4'd10
+    IRQ_BIL_UNLOCK   = 4'd10,
+    IRQ_ACO_OVERLOAD = 4'd11
   } wci_irq_e;
-  localparam int unsigned IRQ_COUNT = 11;
+  localparam int unsigned IRQ_COUNT = 12;
 
   // per-unit register layouts and state enums
   `include "wci_ctl_types.svh"
@@ -410,5 +425,6 @@ package wci_pkg;
   `include "wci_stim_types.svh"
   `include "wci_link_types.svh"
   `include "wci_bil_types.svh"
+  `include "wci_aco_types.svh"
 
 endpackage
