@@ -47,18 +47,20 @@ module wci_ctl
     input  wci_wake_t                     wake_i,
 
     // committed configuration
-    output wci_pdm_cfg_t  pdm_cfg_o,
-    output wci_fe_cfg_t   fe_cfg_o,
-    output wci_fft_cfg_t  fft_cfg_o,
-    output wci_env_cfg_t  env_cfg_o,
+    output wci_pdm_cfg_t pdm_cfg_o,
+    output wci_fe_cfg_t fe_cfg_o,
+    output wci_fft_cfg_t fft_cfg_o,
+    output wci_env_cfg_t env_cfg_o,
     output wci_feat_cfg_t feat_cfg_o,
     output wci_tree_cfg_t tree_cfg_o,
-    output wci_arb_cfg_t  arb_cfg_o,
-    output wci_sel_cfg_t  sel_cfg_o,
-    output wci_map_cfg_t  map_cfg_o,
+    output wci_arb_cfg_t arb_cfg_o,
+    output wci_sel_cfg_t sel_cfg_o,
+    output wci_map_cfg_t map_cfg_o,
     output wci_stim_cfg_t stim_cfg_o,
     output wci_link_cfg_t link_cfg_o,
-    output wci_bil_cfg_t  bil_cfg_o,
+    output wci_bil_cfg_t bil_cfg_o,
+    output wci_aco_cfg_t aco_cfg_o,
+    output wci_aco_section_cfg_t [1:0] aco_section_o,
 
     // unit status
     input  wci_fft_status_t  fft_status_i,
@@ -67,6 +69,7 @@ module wci_ctl
     input  wci_stim_status_t stim_status_i,
     input  wci_link_status_t link_status_i,
     input  wci_bil_status_t  bil_status_i,
+    input  wci_aco_status_t  aco_status_i,
     output logic             irq_o,
     output wci_status_t      status_o
 );
@@ -85,7 +88,10 @@ module wci_ctl
       MAP_CFG_WORDS,
       STIM_CFG_WORDS,
       LINK_CFG_WORDS,
-      BIL_CFG_WORDS
+      BIL_CFG_WORDS,
+      ACO_CFG_WORDS,
+      ACO_SECTION_CFG_WORDS,
+      ACO_SECTION_CFG_WORDS
   };
 
   localparam int unsigned OffsetCtl = 0;
@@ -101,10 +107,16 @@ module wci_ctl
   localparam int unsigned OffsetStim = OffsetMap + MAP_CFG_WORDS;
   localparam int unsigned OffsetLink = OffsetStim + STIM_CFG_WORDS;
   localparam int unsigned OffsetBil = OffsetLink + LINK_CFG_WORDS;
-  localparam int unsigned WordCount = OffsetBil + BIL_CFG_WORDS;
+  localparam int unsigned OffsetAco = OffsetBil + BIL_CFG_WORDS;
+  localparam int unsigned OffsetSection1 = OffsetAco + ACO_CFG_WORDS;
+  localparam int unsigned OffsetSection2 = OffsetSection1 + ACO_SECTION_CFG_WORDS;
+  localparam int unsigned WordCount = OffsetSection2 + ACO_SECTION_CFG_WORDS;
   localparam int unsigned WordIndexW = $clog2(WordCount);
 
   localparam logic [WordCount-1:0][APB_DATA_W-1:0] ResetWords = {
+    ACO_SECTION_CFG_RESET,
+    ACO_SECTION_CFG_RESET,
+    ACO_CFG_RESET,
     BIL_CFG_RESET,
     LINK_CFG_RESET,
     STIM_CFG_RESET,
@@ -166,6 +178,7 @@ module wci_ctl
       .stim_status_i   (stim_status_i),
       .link_status_i   (link_status_i),
       .bil_status_i    (bil_status_i),
+      .aco_status_i    (aco_status_i),
       .command_o       (command_o),
       .irq_o           (irq_o)
   );
@@ -219,18 +232,21 @@ module wci_ctl
   );
 
   // committed structs
-  assign pdm_cfg_o  = wci_pdm_cfg_t'(committed[OffsetPdm+:PDM_CFG_WORDS]);
-  assign fe_cfg_o   = wci_fe_cfg_t'(committed[OffsetFe+:FE_CFG_WORDS]);
-  assign fft_cfg_o  = wci_fft_cfg_t'(committed[OffsetFft+:FFT_CFG_WORDS]);
-  assign env_cfg_o  = wci_env_cfg_t'(committed[OffsetEnv+:ENV_CFG_WORDS]);
+  assign pdm_cfg_o = wci_pdm_cfg_t'(committed[OffsetPdm+:PDM_CFG_WORDS]);
+  assign fe_cfg_o = wci_fe_cfg_t'(committed[OffsetFe+:FE_CFG_WORDS]);
+  assign fft_cfg_o = wci_fft_cfg_t'(committed[OffsetFft+:FFT_CFG_WORDS]);
+  assign env_cfg_o = wci_env_cfg_t'(committed[OffsetEnv+:ENV_CFG_WORDS]);
   assign feat_cfg_o = wci_feat_cfg_t'(committed[OffsetFeat+:FEAT_CFG_WORDS]);
   assign tree_cfg_o = wci_tree_cfg_t'(committed[OffsetTree+:TREE_CFG_WORDS]);
-  assign arb_cfg_o  = wci_arb_cfg_t'(committed[OffsetArb+:ARB_CFG_WORDS]);
-  assign sel_cfg_o  = wci_sel_cfg_t'(committed[OffsetSel+:SEL_CFG_WORDS]);
-  assign map_cfg_o  = wci_map_cfg_t'(committed[OffsetMap+:MAP_CFG_WORDS]);
+  assign arb_cfg_o = wci_arb_cfg_t'(committed[OffsetArb+:ARB_CFG_WORDS]);
+  assign sel_cfg_o = wci_sel_cfg_t'(committed[OffsetSel+:SEL_CFG_WORDS]);
+  assign map_cfg_o = wci_map_cfg_t'(committed[OffsetMap+:MAP_CFG_WORDS]);
   assign stim_cfg_o = wci_stim_cfg_t'(committed[OffsetStim+:STIM_CFG_WORDS]);
   assign link_cfg_o = wci_link_cfg_t'(committed[OffsetLink+:LINK_CFG_WORDS]);
-  assign bil_cfg_o  = wci_bil_cfg_t'(committed[OffsetBil+:BIL_CFG_WORDS]);
+  assign bil_cfg_o = wci_bil_cfg_t'(committed[OffsetBil+:BIL_CFG_WORDS]);
+  assign aco_cfg_o = wci_aco_cfg_t'(committed[OffsetAco+:ACO_CFG_WORDS]);
+  assign aco_section_o[0] = wci_aco_section_cfg_t'(committed[OffsetSection1+:ACO_SECTION_CFG_WORDS]);
+  assign aco_section_o[1] = wci_aco_section_cfg_t'(committed[OffsetSection2+:ACO_SECTION_CFG_WORDS]);
 
   // clock enables
   logic [UNIT_COUNT-1:0] request_valid;

@@ -44,6 +44,7 @@ module wci_ctl_regs
     input wci_stim_status_t stim_status_i,
     input wci_link_status_t link_status_i,
     input wci_bil_status_t  bil_status_i,
+    input wci_aco_status_t  aco_status_i,
 
     output wci_command_t command_o,
     output logic         irq_o
@@ -66,6 +67,14 @@ module wci_ctl_regs
   localparam int unsigned PeerRole = 16;
   localparam int unsigned PeerStatus = 24;
   localparam int unsigned PeerValid = 31;
+
+  // acoustic status fields
+  localparam int unsigned AcoClipCount = 0;
+  localparam int unsigned AcoOverflow = 16;
+  localparam int unsigned AcoOverload = 17;
+  localparam int unsigned AcoOutputOn = 18;
+  localparam int unsigned AcoSettled = 19;
+  localparam int unsigned ClearAcoustic = 6;
 
   function automatic int unsigned block_offset(int unsigned block);
     int unsigned sum = 0;
@@ -94,6 +103,10 @@ module wci_ctl_regs
   logic [APB_DATA_W-1:0] frame_count_q, frame_count_d;
   logic [CountW-1:0] telemetry_count_q, telemetry_count_d;
   logic [CountW-1:0] discard_count_q, discard_count_d;
+  logic [CountW-1:0] clip_count_q, clip_count_d;
+  logic aco_overflow_q, aco_overflow_d;
+  logic aco_overload_q, aco_overload_d;
+  logic clear_acoustic;
   wci_command_t command_q, command_d;
 
   // decode results
@@ -114,6 +127,7 @@ module wci_ctl_regs
   logic [APB_DATA_W-1:0] status_word;
   logic [APB_DATA_W-1:0] ctrl_word;
   logic [APB_DATA_W-1:0] peer_word;
+  logic [APB_DATA_W-1:0] aco_word;
 
   // host write
   logic complete;
@@ -165,6 +179,13 @@ module wci_ctl_regs
     peer_word[PeerRole] = bil_status_i.peer.role;
     peer_word[PeerStatus+:4] = bil_status_i.peer.status;
     peer_word[PeerValid] = bil_status_i.peer.valid;
+
+    aco_word = '0;
+    aco_word[AcoClipCount+:CountW] = clip_count_q;
+    aco_word[AcoOverflow] = aco_overflow_q;
+    aco_word[AcoOverload] = aco_overload_q;
+    aco_word[AcoOutputOn] = aco_status_i.output_on;
+    aco_word[AcoSettled] = aco_status_i.settled;
   end
 
   assign word_addr = {paddr_i[APB_ADDR_W-1:2], 2'b00};
@@ -203,6 +224,7 @@ module wci_ctl_regs
       ADDR_BIL_FREQ: live_rdata = APB_DATA_W'($signed(bil_status_i.freq));
       ADDR_BIL_DISCARD: live_rdata = APB_DATA_W'(discard_count_q);
       ADDR_BIL_PEER: live_rdata = peer_word;
+      ADDR_ACO_STATUS: live_rdata = aco_word;
       default: live_hit = 1'b0;
     endcase
   end
@@ -243,6 +265,7 @@ module wci_ctl_regs
         REGION_MAP:  decode_unit = UNIT_MAP;
         REGION_STIM: decode_unit = UNIT_STIM;
         REGION_LINK: decode_unit = UNIT_LINK;
+        REGION_ACO:  decode_unit = UNIT_ACO;
         default: begin
           if (region[3:2] == REGION_TREE) begin
             decode_unit = UNIT_TREE;
@@ -364,6 +387,7 @@ module wci_ctl_regs
     command_d = '0;
     electrode_d = electrode_q;
     commit_request = 1'b0;
+    clear_acoustic = 1'b0;
     irq_clear = '0;
     irq_enable_d = irq_enable_q;
 
@@ -388,6 +412,7 @@ module wci_ctl_regs
           command_d.clear_faults = write_byte0[3];
           command_d.clear_compliance = write_byte0[4];
           command_d.clear_telemetry = write_byte0[5];
+          clear_acoustic = write_byte0[ClearAcoustic];
         end
         default: ;
       endcase
@@ -413,6 +438,7 @@ module wci_ctl_regs
     irq_events[IRQ_BIL_MISMATCH] = bil_status_i.mismatch_event;
     irq_events[IRQ_BIL_LOCK] = bil_status_i.lock_event;
     irq_events[IRQ_BIL_UNLOCK] = bil_status_i.unlock_event;
+    irq_events[IRQ_ACO_OVERLOAD] = aco_status_i.overload_event;
   end
 
   assign irq_status_d = (irq_status_q & ~irq_clear) | irq_events;
@@ -421,6 +447,22 @@ module wci_ctl_regs
   assign telemetry_count_d = telemetry_count_q + CountW'(link_status_i.telemetry_event);
   assign discard_count_d = discard_count_q + CountW'(bil_status_i.discard_event &&
                                                      discard_count_q != '1);
+
+  // acoustic counts and sticky bits, an event in the clear cycle is kept
+  always_comb begin
+    clip_count_d   = clear_acoustic ? '0 : clip_count_q;
+    aco_overflow_d = aco_overflow_q && !clear_acoustic;
+    aco_overload_d = aco_overload_q && !clear_acoustic;
+    if (aco_status_i.clip_event && clip_count_d != '1) begin
+      clip_count_d = clip_count_d + 1'b1;
+    end
+    if (aco_status_i.overflow_event) begin
+      aco_overflow_d = 1'b1;
+    end
+    if (aco_status_i.overload_event) begin
+      aco_overload_d = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -433,6 +475,9 @@ module wci_ctl_regs
       frame_count_q     <= '0;
       telemetry_count_q <= '0;
       discard_count_q   <= '0;
+      clip_count_q      <= '0;
+      aco_overflow_q    <= 1'b0;
+      aco_overload_q    <= 1'b0;
       command_q         <= '0;
     end else begin
       commit_pending_q  <= commit_pending_d;
@@ -444,6 +489,9 @@ module wci_ctl_regs
       frame_count_q     <= frame_count_d;
       telemetry_count_q <= telemetry_count_d;
       discard_count_q   <= discard_count_d;
+      clip_count_q      <= clip_count_d;
+      aco_overflow_q    <= aco_overflow_d;
+      aco_overload_q    <= aco_overload_d;
       command_q         <= command_d;
     end
   end

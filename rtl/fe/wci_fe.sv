@@ -14,6 +14,7 @@ module wci_fe
     input  wci_strategy_t strategy_i,
     input  wci_mic_set_t  mic_i,
     output wci_sample_t   sample_o,
+    output wci_sample_t   acoustic_o,
     output wci_wake_t     wake_o,
     output logic          busy_o
 );
@@ -133,6 +134,40 @@ module wci_fe
     if (running_q && step_q == StepSum) begin
       summed_q <= summed_sat;
     end
+  end
+
+  // acoustic sample: the front microphone without the beamformer, plus the accessory term
+  if (HAS_ACOUSTIC) begin : g_acoustic
+    logic signed [MulAWidth-1:0] acoustic_sum;
+    sample_t acoustic_q;
+    logic acoustic_valid_q;
+
+    assign acoustic_sum = MulAWidth'(front_q) + MulAWidth'(accessory_q);
+
+    always_ff @(posedge clk_i) begin
+      if (running_q && step_q == StepSum) begin
+        if (acoustic_sum > SampleMax) begin
+          acoustic_q <= SampleMax[SAMPLE_W-1:0];
+        end else if (acoustic_sum < SampleMin) begin
+          acoustic_q <= SampleMin[SAMPLE_W-1:0];
+        end else begin
+          acoustic_q <= acoustic_sum[SAMPLE_W-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        acoustic_valid_q <= 1'b0;
+      end else begin
+        acoustic_valid_q <= running_q && step_q == StepSum;
+      end
+    end
+
+    assign acoustic_o.valid = acoustic_valid_q;
+    assign acoustic_o.value = acoustic_q;
+  end else begin : g_no_acoustic
+    assign acoustic_o = '0;
   end
 
   // pre-emphasis

@@ -99,20 +99,20 @@ package wci_pkg;
 
   // register blocks, one per unit, 0x20 bytes apart from REG_BLOCK_BASE
   typedef enum logic [3:0] {
-    BLOCK_CTL  = 4'd0,
-    BLOCK_PDM  = 4'd1,
-    BLOCK_FE   = 4'd2,
-    BLOCK_FFT  = 4'd3,
-    BLOCK_ENV  = 4'd4,
+    BLOCK_CTL = 4'd0,
+    BLOCK_PDM = 4'd1,
+    BLOCK_FE = 4'd2,
+    BLOCK_FFT = 4'd3,
+    BLOCK_ENV = 4'd4,
     BLOCK_FEAT = 4'd5,
     BLOCK_TREE = 4'd6,
-    BLOCK_ARB  = 4'd7,
-    BLOCK_SEL  = 4'd8,
-    BLOCK_MAP  = 4'd9,
+    BLOCK_ARB = 4'd7,
+    BLOCK_SEL = 4'd8,
+    BLOCK_MAP = 4'd9,
     BLOCK_STIM = 4'd10,
     BLOCK_LINK = 4'd11,
-    BLOCK_BIL  = 4'd12,
-    BLOCK_ACO  = 4'd13,
+    BLOCK_BIL = 4'd12,
+    BLOCK_ACO = 4'd13,
     BLOCK_ACO_SECTION1 = 4'd14,
     BLOCK_ACO_SECTION2 = 4'd15
   } wci_block_e;

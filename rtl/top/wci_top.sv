@@ -38,6 +38,10 @@ module wci_top
     input  logic bin_strobe_i,
     input  logic bin_data_i,
 
+    // acoustic receiver
+    output logic rcv_data_o,
+    output logic rcv_en_o,
+
     // status
     output logic                  irq_o,
     output logic                  status_asleep_o,
@@ -77,11 +81,14 @@ module wci_top
   wci_stim_cfg_t stim_cfg;
   wci_link_cfg_t link_cfg;
   wci_bil_cfg_t bil_cfg;
+  wci_aco_cfg_t aco_cfg;
+  wci_aco_section_cfg_t [1:0] aco_section;
 
   // sample path
   wci_mic_set_t mic_set;
   wci_sample_t sample;
   wci_wake_t wake;
+  wci_sample_t acoustic_sample;
 
   // frame path
   wci_bin_t bin;
@@ -115,6 +122,7 @@ module wci_top
   wci_stim_status_t stim_status;
   wci_link_status_t link_status;
   wci_bil_status_t bil_status;
+  wci_aco_status_t aco_status;
 
   wci_reset_sync u_reset_sync (
       .clk_i (clk_i),
@@ -174,12 +182,15 @@ module wci_top
       .stim_cfg_o   (stim_cfg),
       .link_cfg_o   (link_cfg),
       .bil_cfg_o    (bil_cfg),
+      .aco_cfg_o    (aco_cfg),
+      .aco_section_o(aco_section),
       .fft_status_i (fft_status),
       .tree_status_i(tree_status),
       .strategy_i   (strategy),
       .stim_status_i(stim_status),
       .link_status_i(link_status),
       .bil_status_i (bil_status),
+      .aco_status_i (aco_status),
       .irq_o        (irq_o),
       .status_o     (status)
   );
@@ -229,6 +240,7 @@ module wci_top
       .strategy_i(strategy),
       .mic_i     (mic_set),
       .sample_o  (sample),
+      .acoustic_o(acoustic_sample),
       .wake_o    (wake),
       .busy_o    (unit_busy[UNIT_FE])
   );
@@ -392,7 +404,42 @@ module wci_top
       .busy_o       (unit_busy[UNIT_BIL])
   );
 
+  if (HAS_ACOUSTIC) begin : g_aco
+    wci_aco u_aco (
+        .clk_i     (unit_clk[UNIT_ACO]),
+        .rst_ni    (rst_n),
+        .tick_i    (tick),
+        .cfg_i     (aco_cfg),
+        .section_i (aco_section),
+        .sample_i  (acoustic_sample),
+        .cfg_req_i (cfg_req[UNIT_ACO]),
+        .cfg_rsp_o (cfg_rsp[UNIT_ACO]),
+        .status_o  (aco_status),
+        .rcv_data_o(rcv_data_o),
+        .rcv_en_o  (rcv_en_o),
+        .busy_o    (unit_busy[UNIT_ACO])
+    );
+  end else begin : g_no_aco
+    // the acoustic table region answers every access with an error
+    always_comb begin
+      cfg_rsp[UNIT_ACO]       = '0;
+      cfg_rsp[UNIT_ACO].ack   = cfg_req[UNIT_ACO].valid;
+      cfg_rsp[UNIT_ACO].error = 1'b1;
+    end
+
+    assign aco_status = '0;
+    assign rcv_data_o = 1'b0;
+    assign rcv_en_o = 1'b0;
+    assign unit_busy[UNIT_ACO] = 1'b0;
+
+    logic unused_aco;
+    assign unused_aco = ^{aco_cfg, aco_section, acoustic_sample, cfg_req[UNIT_ACO], unit_clk[UNIT_ACO]};
+  end
+
   `WCI_ASSERT_KNOWN(status_known_a, {irq_o, link_active_o, status}, clk_i, rst_n)
+  `WCI_ASSERT_KNOWN(receiver_known_a, {rcv_data_o, rcv_en_o}, clk_i, rst_n)
+  `WCI_ASSERT_NEVER(receiver_data_without_enable_a, rcv_data_o && !rcv_en_o, clk_i, rst_n)
+  `WCI_ASSERT_NEVER(receiver_in_reset_a, !rst_n && (rcv_data_o || rcv_en_o), clk_i, 1'b1)
   `WCI_ASSERT_NEVER(ready_in_reset_a, !rst_n && pready_o, clk_i, 1'b1)
 
 endmodule
