@@ -2,7 +2,7 @@ BUILD_DIR ?= build
 BUILDS := large small
 PDK_ROOT ?= /opt/pdk
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-MACRO_MODELS := dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
+MACRO_MODELS := dv/lib/RM_IHPSG13_1P_256x16_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
 JOBS ?= $(shell nproc)
 
 # testbench builds: assertions on, random initial state
@@ -162,8 +162,8 @@ pnr-unit:
 	$(ORFS) finish
 
 # the block is past the 40,000 cells that one layout takes, so it is laid out unit by unit. wci_fft
-# and wci_bil have the same netlist in both builds.
-PNR_UNITS_large := ctl pdm fe fft env feat tree arb sel map stim link bil
+# and wci_bil have the same netlist in both builds, and only the large build has wci_aco.
+PNR_UNITS_large := ctl pdm fe fft env feat tree arb sel map stim link bil aco
 PNR_UNITS_small := ctl pdm fe env feat tree arb sel map stim link
 PNR_WORK ?= $(abspath $(BUILD_DIR))/pnr
 PNR_RUNS := $(foreach build,large small,$(addprefix pnr-$(build)-,$(PNR_UNITS_$(build))))

@@ -29,11 +29,15 @@ export SYNTH_ARGS = -noabc
 WCI_UNITS = ctl pdm fe fft env feat tree arb sel map stim link bil
 ifeq ($(DESIGN_NAME),wci_top)
 export SYNTH_KEEP_MODULES = $(foreach unit,$(WCI_UNITS),wci_$(unit)$$wci_top.u_$(unit))
+ifeq ($(WCI_BUILD),large)
+export SYNTH_KEEP_MODULES += wci_aco$$wci_top.g_aco.u_aco
+endif
 endif
 
 # sram macros
 WCI_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-WCI_SRAMS = RM_IHPSG13_1P_256x48_c2_bm_bist RM_IHPSG13_1P_512x32_c2_bm_bist
+WCI_SRAMS = RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach m,$(WCI_SRAMS),$(WCI_SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(WCI_SRAMS),$(WCI_SRAM_DIR)/gds/$(m).gds)

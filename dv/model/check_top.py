@@ -2500,8 +2500,9 @@ def yosys_gate_flops(build, folder):
     dump = os.path.abspath(os.path.join(folder, "flops.txt"))
     if os.path.exists(dump):
         os.remove(dump)
-    script = ("read_slang -D SYNTHESIS -f rtl/wci_%s.f dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv "
-              "dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv --top wci_top; hierarchy -top wci_top; proc; flatten; "
+    script = ("read_slang -D SYNTHESIS -f rtl/wci_%s.f dv/lib/RM_IHPSG13_1P_256x16_c2_bm_bist.sv "
+              "dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv "
+              "--top wci_top; hierarchy -top wci_top; proc; flatten; "
               "opt_clean; tee -q -o %s dump t:$*dff* t:$dlatch t:$and" % (build, dump))
     run = subprocess.run(["yosys", "-q", "-p", script], cwd=regs.ROOT, capture_output=True, text=True,
                          env=dict(os.environ, TMPDIR="/tmp"))
