@@ -34,6 +34,9 @@ in both builds. Widths that depend on the build are marked in the port table.
    * - Pulse budget, minimum spacing
      - 32,000 pps, 63 ticks
      - 16,000 pps, 125 ticks
+   * - Acoustic output
+     - yes
+     - no (``rcv_data_o`` and ``rcv_en_o`` are low)
 
 Ports
 =====
@@ -137,6 +140,15 @@ Ports
      - in
      - 1
      - Received radio bit, sampled at the rising edge of ``bin_strobe_i``
+   * - ``rcv_data_o``
+     - out
+     - 1
+     - Sigma-delta bit stream to the receiver's class-D driver, one bit per PDM tick, low while
+       ``rcv_en_o`` is low
+   * - ``rcv_en_o``
+     - out
+     - 1
+     - Receiver driver enable
    * - ``irq_o``
      - out
      - 1
@@ -163,9 +175,11 @@ Reset
 
 The block has one clock domain, so a reset always resets the whole block. While ``rst_ni`` is low, and
 for three clock cycles after it rises, every register is held in reset: ``pready_o`` is low so no APB
-transfer completes, ``link_data_o``, ``link_active_o``, ``bin_tx_o`` and ``bin_active_o`` are low, and
-the TDM, back-telemetry and binaural radio inputs are ignored. After reset the analysis path is asleep, every register holds its reset value, the sequence
-number restarts at zero and the first forward frame carries the restart flag. An APB access that starts in
+transfer completes, ``link_data_o``, ``link_active_o``, ``bin_tx_o``, ``bin_active_o``, ``rcv_data_o``
+and ``rcv_en_o`` are low, and the TDM, back-telemetry and binaural radio inputs are ignored. The receiver
+pins go low as soon as ``rst_ni`` falls. After reset the analysis path is asleep, every register holds its
+reset value, the acoustic output is off until the host enables it, the sequence number restarts at zero and
+the first forward frame carries the restart flag. An APB access that starts in
 the first cycle after the synchronizer releases completes normally.
 
 .. include:: interface/timebase.rst
@@ -287,6 +301,10 @@ contributes to the link output.
 .. include:: interface/map.rst
 
 .. include:: interface/stim.rst
+
+.. include:: interface/bil.rst
+
+.. include:: interface/aco.rst
 
 Requests that meet
 ==================

@@ -239,7 +239,7 @@
 #define WCI_ENV_NR_DEPTH_MASK(i) (0x3u << WCI_ENV_NR_DEPTH_SHIFT(i))
 
 /* feat block */
-#define WCI_FEAT_BASE 0x01A0u
+#define WCI_FEAT_BASE 0x02A0u
 #define WCI_FEAT_WORDS 1u
 #define WCI_FEAT_SMOOTH_SHIFT_WORD 0u
 #define WCI_FEAT_SMOOTH_SHIFT_SHIFT 0u
@@ -252,14 +252,14 @@
 #define WCI_FEAT_PERCENTILE_SHIFT_MASK 0x0000F000u
 
 /* tree block */
-#define WCI_TREE_BASE 0x01C0u
+#define WCI_TREE_BASE 0x02C0u
 #define WCI_TREE_WORDS 1u
 #define WCI_TREE_TREE_ENABLE_WORD 0u
 #define WCI_TREE_TREE_ENABLE_SHIFT 0u
 #define WCI_TREE_TREE_ENABLE_MASK 0x000000FFu
 
 /* arb block */
-#define WCI_ARB_BASE 0x01E0u
+#define WCI_ARB_BASE 0x02E0u
 #define WCI_ARB_WORDS 3u
 #define WCI_ARB_MARGIN_WORD 0u
 #define WCI_ARB_MARGIN_SHIFT 0u
@@ -408,7 +408,7 @@
 #define WCI_BIL_SETTLE_WINDOW_MASK 0x000000FFu
 
 /* aco block, no function in the small build */
-#define WCI_ACO_BASE 0x01A0u
+#define WCI_ACO_BASE 0x02A0u
 #define WCI_ACO_WORDS 2u
 #define WCI_ACO_ENABLE_WORD 0u
 #define WCI_ACO_ENABLE_SHIFT 0u
@@ -430,8 +430,8 @@
 #define WCI_ACO_CEILING_MASK 0x00007FFFu
 
 /* crossover sections, one signed Q2.16 coefficient in bits 17:0 of each word */
-#define WCI_ACO_SECTION1_BASE 0x01C0u
-#define WCI_ACO_SECTION2_BASE 0x01E0u
+#define WCI_ACO_SECTION1_BASE 0x02C0u
+#define WCI_ACO_SECTION2_BASE 0x02E0u
 #define WCI_ACO_SECTION_WORDS 5u
 #define WCI_ACO_B0_WORD 0u
 #define WCI_ACO_B1_WORD 1u

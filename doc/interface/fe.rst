@@ -25,6 +25,7 @@ cfg_i          in    wci_fe_cfg_t      committed register block
 strategy_i     in    wci_strategy_t    ``active`` selects the beam mode
 mic_i          in    wci_mic_set_t     microphone set, one per sample period
 sample_o       out   wci_sample_t      conditioned sample
+acoustic_o     out   wci_sample_t      acoustic sample for wci_aco (large build)
 wake_o         out   wci_wake_t        magnitude above the wake threshold
 busy_o         out   logic             clock request
 ============== ===== ================= ==========================================
@@ -75,6 +76,10 @@ exactly one cycle 38 cycles later, at c = 80. Their payload holds until the
 next sample. The schedule has the same length in every mode and build. The
 registers and the strategy cannot change during the schedule, because they
 change only at a commit or frame start (c = 512).
+
+In the large build ``acoustic_o.valid`` is high for exactly one cycle 9
+cycles after the set, at c = 51, and its payload holds until the next
+sample. In the small build ``acoustic_o`` is always zero.
 
 Algorithm
 ---------
@@ -140,6 +145,20 @@ is -8.0 dB at DC, -5.6 dB at 1 kHz, -2.1 dB at 2 kHz, and within 0.63 dB of
 0 dB from 3 kHz to 8 kHz. Its delay is three samples. Without pre-emphasis
 p = s. The four address bits of the table are the bit of each pre-added pair
 (C0 to C2) and of x[3] (C3), evaluated over 21 bits, most significant first.
+
+Acoustic sample
+~~~~~~~~~~~~~~~
+
+The acoustic output takes the front microphone and the accessory term
+without the beamformer, the pre-emphasis or the AGC:
+
+.. code-block:: text
+
+   acoustic = sat20(f + a)
+
+A differential pair loses about 6 dB per octave towards low frequencies
+while its microphone noise passes, so the beamformer output would cost the
+acoustic band much of its signal to noise ratio.
 
 Wake detector
 ~~~~~~~~~~~~~

@@ -10,14 +10,14 @@ The address space holds the live registers, one register block per unit and the 
    * - Address
      - Content
      - Wait states
-   * - 0x0000 to 0x0043
+   * - 0x0000 to 0x0047
      - Live registers
      - none
    * - 0x0100 + 0x20 b + 4 k
      - Word k of register block b
      - none
-   * - 0x1000 to 0x5FFF
-     - Tables of wci_env, wci_sel, wci_map, wci_stim and wci_link
+   * - 0x1000 to 0x6FFF
+     - Tables of wci_env, wci_sel, wci_map, wci_stim, wci_link and wci_aco
      - until the unit answers
    * - 0x8000 to 0xBFFF
      - Tree images of wci_tree
@@ -147,6 +147,11 @@ Live registers
      - RO
      - 0
      - Last valid message of the other processor
+   * - 0x44
+     - ACO_STATUS
+     - RO
+     - 0
+     - Acoustic output status and clip count
 
 Bits not listed in the field tables read as zero and ignore writes. The registers SEQUENCE, FAULT,
 COMPLIANCE, BIL_PHASE, BIL_FREQ and BIL_PEER and the unit status bits of STATUS and CTRL show the unit
@@ -321,6 +326,9 @@ pulse and stays set until the host writes a one to it. ``irq_o`` is a flop that 
    * - 10
      - BIL_UNLOCK
      - ``bil_status_i.unlock_event``
+   * - 11
+     - ACO_OVERLOAD
+     - ``aco_status_i.overload_event``
 
 CLEAR
 ~~~~~
@@ -352,6 +360,9 @@ the unit, and the sticky bits in STATUS, FAULT and COMPLIANCE follow from the un
    * - 5
      - ``clear_telemetry``
      - Telemetry failure
+   * - 6
+     - none, acts in wci_ctl
+     - ACO_STATUS clip count, OVERFLOW and OVERLOAD
 
 Commands from CTRL and CLEAR are high on ``command_o`` for exactly the one cycle after the edge that ends
 the write. Several bits written together give their commands in the same cycle.
@@ -422,6 +433,37 @@ two's complement values, sign-extended to 32 bits. BIL_PEER holds the peer recor
      - VALID
      - A valid message was received since reset or since the last commit that changed the role
 
+Acoustic output
+~~~~~~~~~~~~~~~
+
+ACO_STATUS reads zero in the small build, which has no wci_aco.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Name
+     - Content
+   * - 15:0
+     - CLIP_COUNT
+     - ``aco_status_i.clip_event`` pulses, saturating at 0xFFFF
+   * - 16
+     - OVERFLOW
+     - Sticky, set by ``aco_status_i.overflow_event`` (a crossover section saturated)
+   * - 17
+     - OVERLOAD
+     - Sticky, set by ``aco_status_i.overload_event`` (a modulator integrator reached its bound)
+   * - 18
+     - OUTPUT_ON
+     - ``aco_status_i.output_on``, the level of ``rcv_en_o``
+   * - 19
+     - SETTLED
+     - ``aco_status_i.settled``
+
+CLIP_COUNT, OVERFLOW and OVERLOAD are kept in wci_ctl, because wci_aco sends only one-cycle event
+pulses. A CLEAR write with bit 6 set clears all three at the edge that ends the write. An event in that
+same cycle is kept, so the count is 1 or the bit set after the clear.
+
 Register blocks
 ---------------
 
@@ -488,6 +530,18 @@ block are given in the unit's section, and the CTL block below.
      - BIL
      - 0x0280
      - 4
+   * - 13
+     - ACO
+     - 0x02A0
+     - 2
+   * - 14
+     - ACO_SECTION1
+     - 0x02C0
+     - 5
+   * - 15
+     - ACO_SECTION2
+     - 0x02E0
+     - 5
 
 Each word has a shadow copy and a committed copy, both reset to the block's reset value. The host writes
 and reads the shadow copy. The unit sees only the committed copy, which changes only in a ``tick.commit``
@@ -559,6 +613,9 @@ owns the region. The table layouts are given in the units' sections.
    * - 0x5
      - wci_link
      - ``paddr[11:2]``
+   * - 0x6
+     - wci_aco (large build; every access ends with ``pslverr_o`` in the small build)
+     - ``paddr[11:2]``
    * - 0x8 to 0xB
      - wci_tree
      - ``paddr[13:2]`` = {tree[2:0], image, node[7:0]}
@@ -586,7 +643,8 @@ Clock enables
 
 ``clk_enable_o[u]`` is high in every cycle in which ``unit_busy_i[u]`` or the valid of ``cfg_req_o[u]``
 is high. It is combinational, because the clock gate latches it while the clock is low. wci_bil has no
-table, so its clock follows its ``busy_o`` alone. The gates of the shadow and committed words are open
+table, so its clock follows its ``busy_o`` alone. wci_aco's gate is opened by its ``busy_o`` and by its
+table requests, asleep or awake, because the acoustic output runs while the analysis path sleeps. The gates of the shadow and committed words are open
 while the synchronized reset is asserted, so that a simulation that starts with the reset already
 asserted, without a reset edge, still resets these flops.
 
@@ -611,3 +669,7 @@ Requests that meet
      - DROP_COUNT stays at 0xFFFF
    * - Discard event with BIL_DISCARD at 0xFFFF
      - BIL_DISCARD stays at 0xFFFF
+   * - Clip event with the ACO_STATUS clip count at 0xFFFF
+     - The count stays at 0xFFFF
+   * - CLEAR bit 6 write and an acoustic clip, overflow or overload event
+     - The count is 1 or the bit is set after the clear
