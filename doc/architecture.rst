@@ -205,6 +205,37 @@ cannot hide all of the leader's messages from a half-duplex radio.
 wci_bil is clocked only at samples, slots and commits, while it sends or receives, and for its decisions.
 With the role off it gets no clock edge, its port is idle, and the block behaves as a single processor.
 
+Hybrid acoustic output
+======================
+
+Many implant users keep usable low-frequency hearing in the implanted ear. In the large build wci_aco
+sends them the low frequencies through a receiver in the ear canal, while the electrodes carry the rest.
+It takes from wci_fe, once per sample, the trimmed front microphone plus the accessory term. The
+beamformer output is not used, because a first-order differential pair loses about 6 dB per octave
+towards low frequencies while its microphone noise passes. Pre-emphasis and AGC shape the signal for the
+electric dynamic range and are not applied either. The electric path is unchanged, because the band table
+and the electrode map already remove the low frequencies from it.
+
+Each sample runs through one short serial schedule on one shared ``wci_mul`` (13 products): a crossover
+low-pass of two direct-form-I biquads with coefficients from the register blocks, an alignment delay of
+0 to 255 samples in a 256 x 16 SRAM, a level detector in the log domain that indexes a 32-entry gain table
+with linear interpolation (expansion, compression and limiting), the output ceiling, and a fade gain. A
+third-order CIC interpolator by 80 raises the rate to the PDM tick, and a second-order one-bit
+sigma-delta modulator with a limited input and bounded integrators drives ``rcv_data_o``. The delay lets
+the fitting bring the acoustic sound and the electric pulses of the same sound to the cochlea together.
+
+The output never steps. An enable clears the filter, detector, interpolator and modulator states, and the
+fade-in starts only after D + 1 new samples have been written, so neither stale RAM words nor power-up
+values are played. A committed change of the delay, the crossover coefficients or the gain table takes
+effect at the bottom of a fade: the output fades out, the new setting is applied, the delay line refills
+and the output fades in. ``rcv_en_o`` rises one sample before a fade-in and falls after the fade-out of a
+disable.
+
+wci_aco is clocked only for its sample schedule and at PDM ticks while it is on, and it sees no clock edge
+while it is off. It keeps running while the analysis path sleeps, because residual hearing must also get
+quiet sounds, and its expansion region keeps the microphone noise down. The fine corrections of a
+bilateral follower keep 80 PDM ticks in every sample, so the output rate does not change.
+
 Configuration
 =============
 
@@ -212,7 +243,9 @@ wci_ctl keeps a shadow and a committed copy of every register block. Units see o
 which changes at the boundary after the host sets the commit bit. Tables that frame processing reads live
 in their units and are reached over the configuration bus. They are double-buffered in the same way: the
 host writes and reads a pending copy, and the commit copies it to the active copy. The tree images use an
-inactive image and a swap request instead, because a complete image must be loaded before it is used.
+inactive image and a swap request instead, because a complete image must be loaded before it is used. The
+acoustic gain table and crossover coefficients are applied at the bottom of a fade after the commit, so
+that a new fitting never steps the receiver output.
 
 Memories
 ========
@@ -235,9 +268,16 @@ Memories
    * - Sample history
      - 128 x 20
      - flops, rows gated
+   * - Acoustic alignment delay, large build
+     - 256 x 16
+     - RM_IHPSG13_1P_256x16
+   * - Acoustic gain table, large build
+     - 2 x 32 x 16
+     - flops, rows gated
 
-Every memory sits behind ``wci_ram_1p``, which selects a macro above 4,096 bits and gated flop rows
-otherwise. Simulation models of the two macros are in ``dv/lib``.
+Every memory sits behind ``wci_ram_1p``, which selects a macro from 4,096 bits and gated flop rows
+below. The acoustic gain table is written through the configuration bus into its unit's own row-gated
+copies. Simulation models of the three macros are in ``dv/lib``.
 
 Design rules
 ============
