@@ -20,7 +20,7 @@ UNIT_OF_STAGE = {
     "tree": "wci_tree", "arb": "wci_arb", "sel": "wci_sel", "map": "wci_map", "stim": "wci_stim",
     "link": "wci_link", "frames": "wci_link", "accuracy": "wci_fft/wci_env", "latency": "frame path",
     "sleep": "wci_ctl", "activity": "all units", "testbench": "testbench", "resets": "wci_ctl",
-    "telemetry": "wci_link", "implant": "forward link", "host": "wci_ctl or table owner",
+    "telemetry": "wci_link", "implant": "forward link", "host": "wci_ctl or table owner", "aco": "wci_aco",
 }
 
 
@@ -2311,7 +2311,7 @@ def check_reset_corner(checker, results):
 
 
 UNIT_ORDER = ["u_pdm", "u_fe", "u_fft", "u_env", "u_feat", "u_tree", "u_arb", "u_sel", "u_map", "u_stim", "u_link",
-              "u_bil"]
+              "u_bil", "u_aco"]
 HISTORY_ROW = re.compile(r"u_fft\.u_history\.u_ram\.g_flops\.g_row\[\d+\]\.u_row_gate")
 LINE_PUSHES = {re.compile(r"u_pdm\.g_mic\[\d+\]\.u_hb1\.u_line_gate"): 4,
                re.compile(r"u_pdm\.g_mic\[\d+\]\.u_hb2\.u_line_gate"): 2}
@@ -2419,6 +2419,11 @@ def check_activity(checker, results):
     bil_edges = counts[order.index("u_bil")]
     if not any(a[1] == "w" and a[2] == role_address for a in checker.apb):
         results.expect("activity", bil_edges == 0, "wci_bil clocked %d times in the window with its role off" % bil_edges)
+
+    # the acoustic output gets no clock edge unless it is enabled
+    aco_edges = counts[order.index("u_aco")]
+    if "aco" not in checker.setup["checks"]:
+        results.expect("activity", aco_edges == 0, "wci_aco clocked %d times in the window, never enabled" % aco_edges)
 
     # every gate at its own edges
     probed = gate_window(checker, results, "activity_start", "activity_end")
@@ -2558,7 +2563,7 @@ def yosys_gate_flops(build, folder):
     return ungated, gate_bits
 
 
-UNIT_NAMES = ["pdm", "fe", "fft", "env", "feat", "tree", "arb", "sel", "map", "stim", "link"]
+UNIT_NAMES = ["pdm", "fe", "fft", "env", "feat", "tree", "arb", "sel", "map", "stim", "link", "bil", "aco"]
 
 
 def attribute_host_errors(checker, results):
@@ -2595,7 +2600,7 @@ def scan_simulation_log(path, results):
             unit = next((part[2:] for part in where.split(".") if part.startswith("u_") and part != "u_dut"), "top")
             results.fail("assert_" + unit, line.strip()[:200])
         elif line.startswith("ERROR"):
-            stage = "implant" if "implant:" in line else "host"
+            stage = "implant" if "implant:" in line else "aco" if "rcv:" in line else "host"
             results.fail(stage, line.strip()[:200])
         elif line.startswith("PASS simulation") or line.startswith("FAIL simulation"):
             finished = True
@@ -2613,6 +2618,22 @@ def check_dropped_frames(checker, results):
     if checker.dropped:
         results.figure("frames cut by reset: %d dropped by the implant, after %s bits" % (
             len(checker.dropped), sorted(checker.dropped.values())))
+
+
+def check_receiver_idle(checker, results):
+    """A test that never enables the acoustic output sees both receiver pins low at every PDM tick."""
+    path = os.path.join(checker.folder, "rcv.log")
+    if not results.expect("testbench", os.path.exists(path), "no receiver log"):
+        return
+    ticks, high = 0, []
+    for line in open(path):
+        parts = line.split()
+        if len(parts) >= 5 and parts[1] == "T":
+            ticks += int(parts[2])
+            if int(parts[3], 16) or int(parts[4], 16):
+                high.append(int(parts[0]))
+    results.expect("aco", ticks > 0 and not high, "%d PDM ticks, receiver pins high in the group at %s, but the test "
+                   "never enables the acoustic output" % (ticks, high[:3]))
 
 
 def main():
@@ -2689,11 +2710,16 @@ def main():
             check_clear_take(checker, results)
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
+        if "aco" in checks:
+            import check_aco
+            check_aco.check_aco(checker, results)
+        else:
+            check_receiver_idle(checker, results)
         known = {"chain", "no_drop", "records", "accuracy", "latency", "sleep", "activity", "drops", "resets",
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
                  "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame",
-                 "kept_interval", "clear_take", "gate_writes"}
+                 "kept_interval", "clear_take", "gate_writes", "aco"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

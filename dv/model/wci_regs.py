@@ -4,13 +4,15 @@ import re
 ROOT = os.path.normpath(os.path.join(os.path.dirname(__file__), "..", ".."))
 
 BLOCKS = ["ctl", "pdm", "fe", "fft", "env", "feat", "tree", "arb", "sel", "map", "stim", "link"]
+# blocks kept out of blocks(), by their index
+LATER_BLOCKS = {"aco": 13, "aco_section1": 14, "aco_section2": 15}
 REG_BLOCK_BASE = 0x0100
 REG_BLOCK_STRIDE = 0x20
 
 ADDR = {
     "ID": 0x00, "BUILD": 0x04, "CTRL": 0x08, "STATUS": 0x0C, "IRQ_STATUS": 0x10, "IRQ_ENABLE": 0x14,
     "CLEAR": 0x18, "DROP_COUNT": 0x1C, "FRAME_COUNT": 0x20, "SEQUENCE": 0x24, "FAULT": 0x28,
-    "COMPLIANCE": 0x2C, "TELEMETRY": 0x30,
+    "COMPLIANCE": 0x2C, "TELEMETRY": 0x30, "ACO_STATUS": 0x44,
 }
 CTRL_COMMIT = 1 << 0
 CTRL_SWAP = 1 << 1
@@ -21,6 +23,9 @@ CLEAR_OVERFLOW = 1 << 2
 CLEAR_FAULTS = 1 << 3
 CLEAR_COMPLIANCE = 1 << 4
 CLEAR_TELEMETRY = 1 << 5
+CLEAR_ACOUSTIC = 1 << 6
+IRQ_ACO_OVERLOAD = 11
+ACO_TABLE = 0x6000
 
 
 def package_constants(build):
@@ -64,7 +69,7 @@ def dimension_width(dimensions, constants):
 class RegBlock:
     def __init__(self, name, build):
         self.name = name
-        self.index = BLOCKS.index(name)
+        self.index = BLOCKS.index(name) if name in BLOCKS else LATER_BLOCKS[name]
         constants = package_constants(build)
         text = open(os.path.join(ROOT, "rtl/pkg/wci_%s_types.svh" % name)).read()
         body = re.search(r"typedef struct packed \{(.*?)\}\s*wci_%s_cfg_t;" % name, text, re.S).group(1)

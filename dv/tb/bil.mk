@@ -1,5 +1,5 @@
 BIL_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv/tb/wci_tb_apb.sv \
-	dv/tb/wci_tb_bt.sv dv/unit/bil/wci_bil_logger.sv dv/tb/wci_tb_implant.sv dv/tb/wci_tb_monitor.sv \
+	dv/tb/wci_tb_bt.sv dv/unit/bil/wci_bil_logger.sv dv/tb/wci_tb_implant.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb_rcv.sv \
 	dv/tb/wci_tb_trace.sv dv/tb/wci_tb.sv dv/tb/bil/wci_tb_bil_radio.sv dv/tb/bil/wci_tb_bil.sv \
 	dv/formal/wci_link_sva.sv dv/formal/wci_arb_sva.sv
 BIL_GEN := python3 dv/tests/cases/gen_bil.py

@@ -1,6 +1,6 @@
 # the port assertions of wci_link and wci_arb are bound to the unit instances by their own files
 TOP_TB_SOURCES := dv/tb/wci_tb_pkg.sv dv/tb/wci_tb_pdm.sv dv/tb/wci_tb_tdm.sv dv/tb/wci_tb_apb.sv \
-	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb_trace.sv \
+	dv/tb/wci_tb_implant.sv dv/tb/wci_tb_bt.sv dv/tb/wci_tb_monitor.sv dv/tb/wci_tb_rcv.sv dv/tb/wci_tb_trace.sv \
 	dv/unit/bil/wci_bil_logger.sv dv/tb/wci_tb.sv dv/formal/wci_link_sva.sv dv/formal/wci_arb_sva.sv
 TOP_RTL_SOURCES := $(wildcard rtl/*/*.sv rtl/*/*.svh rtl/*.f)
 # included by wci_tb, so that the two-processor bench counts its gates as well
@@ -12,7 +12,7 @@ TOP_COMPARE := python3 dv/model/compare_trace.py
 TOP_FLIST_large ?= rtl/wci_large.f
 TOP_FLIST_small ?= rtl/wci_small.f
 TOP_SIM_ARGS := $(SIM_ARGS) +verilator+error+limit+200 +verilator+seed+1
-TOP_LOGS := sim.log monitor.log link.log apb.log coverage.dat trace.txt
+TOP_LOGS := sim.log monitor.log link.log apb.log rcv.log coverage.dat trace.txt
 
 # Simulation is slow next to the checks, so the first top-level test runs every simulation of the suite
 # in parallel and each test then checks its own logs. TOP_BATCH=0 runs one simulation per test.
@@ -67,7 +67,16 @@ TOP_LIST := \
 	rand-small-3:small:8000000 \
 	rand-small-4:small:8000000 \
 	rand-large-6:large:8000000 \
-	rand-small-5:small:8000000
+	rand-small-5:small:8000000 \
+	aco-response:large:3600000 \
+	aco-tone:large:2900000 \
+	aco-tables:large:2200000 \
+	aco-delay:large:2200000 \
+	aco-enable:large:2900000 \
+	aco-reset:large:3100000 \
+	aco-sleep:large:9300000 \
+	aco-activity:large:3800000 \
+	aco-small:small:1300000
 
 top_name = $(word 1,$(subst :, ,$(1)))
 top_build = $(word 2,$(subst :, ,$(1)))

@@ -45,6 +45,8 @@ module wci_tb #(
   logic link_active;
   logic bt_strobe;
   logic bt_data;
+  logic rcv_data;
+  logic rcv_en;
   logic irq;
   logic status_asleep;
   logic status_stimulating;
@@ -53,6 +55,8 @@ module wci_tb #(
   logic sync_rst_n;
   logic link_bit;
   logic [31:0] fault;
+  logic pdm_tick;
+  logic [15:0] modulator_input;
 
   // a side's clock starts once its program has given the period
   initial begin
@@ -94,6 +98,8 @@ module wci_tb #(
       .bin_active_o        (bin_active_o),
       .bin_strobe_i        (Bilateral && bin_strobe_i),
       .bin_data_i          (Bilateral && bin_data_i),
+      .rcv_data_o          (rcv_data),
+      .rcv_en_o            (rcv_en),
       .irq_o               (irq),
       .status_asleep_o     (status_asleep),
       .status_stimulating_o(status_stimulating),
@@ -202,6 +208,36 @@ module wci_tb #(
   // a side logs its monitor records only when its program asks for them
   wci_tb_monitor u_monitor (.clk_i(clk));
 
+  // the receiver log carries the modulator input of the RTL for the bit-exact comparison
+`ifdef WCI_GATE_LEVEL
+  localparam bit ModulatorProbe = 1'b0;
+  // the tick is the cycle in which pdm_clk_o falls
+  logic pdm_clk_q = 1'b0;
+  always @(posedge clk) pdm_clk_q <= pdm_clk;
+  assign pdm_tick = pdm_clk_q && !pdm_clk;
+  assign modulator_input = '0;
+`else
+  localparam bit ModulatorProbe = HAS_ACOUSTIC;
+  assign pdm_tick = u_dut.tick.pdm;
+  if (HAS_ACOUSTIC) begin : g_modulator_probe
+    assign modulator_input = 16'(u_dut.g_aco.u_aco.u_output.modulator_input);
+  end else begin : g_no_modulator_probe
+    assign modulator_input = '0;
+  end
+`endif
+
+  wci_tb_rcv #(
+      .HAS_XM(ModulatorProbe)
+  ) u_rcv (
+      .clk_i     (clk),
+      .rst_ni    (rst_n),
+      .pdm_clk_i (pdm_clk),
+      .tick_i    (pdm_tick),
+      .rcv_data_i(rcv_data),
+      .rcv_en_i  (rcv_en),
+      .xm_i      (modulator_input)
+  );
+
   wci_tb_trace #(
       .STRATEGY_W(STRATEGY_W)
   ) u_trace (
@@ -218,6 +254,8 @@ module wci_tb #(
       .tdm_fsync_i         (tdm_fsync),
       .link_data_i         (link_data),
       .link_active_i       (link_active),
+      .rcv_data_i          (rcv_data),
+      .rcv_en_i            (rcv_en),
       .irq_i               (irq),
       .status_asleep_i     (status_asleep),
       .status_stimulating_i(status_stimulating),
@@ -348,6 +386,7 @@ module wci_tb #(
   // the monitor and APB logs of a side are in a folder of their own, in its own cycles
   function automatic void open_monitor(string log_dir);
     u_monitor.open(log_dir);
+    u_rcv.open(log_dir);
     u_apb.log_fd = $fopen({log_dir, "/apb.log"}, "w");
     if (u_apb.log_fd == 0) side_fail("cannot open the APB log");
   endfunction
@@ -357,6 +396,7 @@ module wci_tb #(
   function automatic void close_logs();
     log_gates();
     u_monitor.close();
+    u_rcv.close();
     u_trace.close();
     if (Bilateral) begin
       if (u_implant.log_fd != 0) $fclose(u_implant.log_fd);
@@ -375,6 +415,8 @@ module wci_tb #(
              u_implant.keepalives, u_implant.records, u_implant.bad_frames, ticks);
     $display("%sapb: %0d transfers, at most %0d wait states", prefix, u_apb.transfers,
              u_apb.wait_states_max);
+    $display("%sreceiver: %0d PDM ticks, %0d with rcv_en_o high, %0d ones", prefix, u_rcv.ticks,
+             u_rcv.ticks_on, u_rcv.ones);
     if (Bilateral)
       $display("side %s pins: %0d pdm_clk_o, %0d tdm_bclk_o and %0d tdm_fsync_o phases corrected", SIDE,
                pins[0].corrected, pins[1].corrected, pins[2].corrected);

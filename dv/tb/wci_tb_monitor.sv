@@ -23,6 +23,8 @@ module wci_tb_monitor (
   int unsigned pdm_count = 0;
   logic [ELECTRODE_COUNT-1:0] fault_q = '0;
   logic irq_q = 1'b0;
+  wci_aco_cfg_t aco_cfg_q;
+  wci_aco_section_cfg_t [1:0] aco_section_q;
   int unsigned tick_count[string];
 
   always @(posedge clk_i) own_cycle++;
@@ -169,6 +171,19 @@ module wci_tb_monitor (
           $fdisplay(fd, "%0d MIC %0d %0d %0d", own_cycle, s20(mic_set.mic[0]), s20(
                     mic_set.mic[MIC_COUNT-1]), s20(mic_set.accessory));
         end
+        if (u_dut.aco_cfg !== aco_cfg_q || u_dut.aco_section !== aco_section_q || rst_q !== 1'b1) begin
+          $fdisplay(fd, "%0d ACOCFG %016h %040h %040h", own_cycle, u_dut.aco_cfg, u_dut.aco_section[0],
+                    u_dut.aco_section[1]);
+        end
+        if (tick.commit) $fdisplay(fd, "%0d COMMIT", own_cycle);
+        if (u_dut.acoustic_sample.valid) begin
+          $fdisplay(fd, "%0d ACO %0d", own_cycle, s20(u_dut.acoustic_sample.value));
+        end
+        if (u_dut.cfg_rsp[UNIT_ACO].ack) begin
+          $fdisplay(fd, "%0d ACOTAB %0d %0d %08h %08h %0d", own_cycle, u_dut.cfg_req[UNIT_ACO].addr,
+                    u_dut.cfg_req[UNIT_ACO].write, u_dut.cfg_req[UNIT_ACO].wdata,
+                    u_dut.cfg_rsp[UNIT_ACO].rdata, u_dut.cfg_rsp[UNIT_ACO].error);
+        end
         if (u_dut.sample.valid) begin
           sample = u_dut.sample;
           $fdisplay(fd, "%0d SAMPLE %0d %0d", own_cycle, s20(sample.value), u_dut.wake.above);
@@ -259,6 +274,8 @@ module wci_tb_monitor (
     rst_q <= u_dut.rst_n;
     fault_q <= u_dut.electrode_fault;
     irq_q <= u_dut.irq_o;
+    aco_cfg_q <= u_dut.aco_cfg;
+    aco_section_q <= u_dut.aco_section;
   end
 `endif
 

@@ -14,6 +14,8 @@ module wci_tb_trace #(
     input logic                  tdm_fsync_i,
     input logic                  link_data_i,
     input logic                  link_active_i,
+    input logic                  rcv_data_i,
+    input logic                  rcv_en_i,
     input logic                  irq_i,
     input logic                  status_asleep_i,
     input logic                  status_stimulating_i,
@@ -27,6 +29,8 @@ module wci_tb_trace #(
     logic tdm_fsync;
     logic link_data;
     logic link_active;
+    logic rcv_data;
+    logic rcv_en;
     logic irq;
     logic asleep;
     logic stimulating;
@@ -73,6 +77,8 @@ module wci_tb_trace #(
           tdm_fsync: tdm_fsync_i,
           link_data: link_data_i,
           link_active: link_active_i,
+          rcv_data: rcv_data_i,
+          rcv_en: rcv_en_i,
           irq: irq_i,
           asleep: status_asleep_i,
           stimulating: status_stimulating_i,
@@ -87,6 +93,8 @@ module wci_tb_trace #(
           field("fsync", 32'(levels.tdm_fsync), 32'(levels_q.tdm_fsync)),
           field("link_data", 32'(levels.link_data), 32'(levels_q.link_data)),
           field("link_active", 32'(levels.link_active), 32'(levels_q.link_active)),
+          field("rcv_data", 32'(levels.rcv_data), 32'(levels_q.rcv_data)),
+          field("rcv_en", 32'(levels.rcv_en), 32'(levels_q.rcv_en)),
           field("irq", 32'(levels.irq), 32'(levels_q.irq)),
           field("asleep", 32'(levels.asleep), 32'(levels_q.asleep)),
           field("stimulating", 32'(levels.stimulating), 32'(levels_q.stimulating)),
