@@ -275,7 +275,8 @@ def t_e2e(test, hop, all_channel=False, seconds=0.07):
 
 def host_responses(test):
     test.mark("host_responses")
-    test.read(0x0044, 0, error=1)
+    test.read(0x0048, 0, error=1)
+    test.read(regs.ADDR["ACO_STATUS"], 0)
     test.read(0x0104, 0, error=1)
     test.write(0x0600, 1, error=1)
     test.write(regs.ADDR["ID"], 0x12345678, error=1)
@@ -943,6 +944,345 @@ def t_irq_overflow(test):
     test.setup["checks"] += ["no_drop", "telemetry_model", "irq"]
 
 
+# acoustic output
+
+ACO_WORD_SCALE = 16
+ACO_CIC_GAIN = 6400 / 8192
+ACO_STABLE = 24576
+ACO_UNITY = 4096
+
+
+def aco_crossover(frequency):
+    """Linkwitz-Riley low-pass as two equal Butterworth sections, each scaled to unit gain at DC, in Q2.16."""
+    b, a = signal.butter(2, frequency / (RATE / 2), "low")
+    b = b * a.sum() / b.sum()
+    words = [int(round(v * 65536)) for v in (b[0], b[1], b[2], a[1], a[2])]
+    return [words, list(words)]
+
+
+ACO_THROUGH = [[65536, 0, 0, 0, 0], [65536, 0, 0, 0, 0]]
+
+
+def aco_response(sections, frequency):
+    total = 1.0
+    for b0, b1, b2, a1, a2 in sections:
+        _, h = signal.freqz([b0 / 65536, b1 / 65536, b2 / 65536], [1.0, a1 / 65536, a2 / 65536],
+                            worN=[frequency], fs=RATE)
+        total *= abs(h[0])
+    return total
+
+
+def aco_table(shape):
+    """Gain table by entry index i. Entry i sits at a delayed sample of about 2^(i/2), 3 dB per entry."""
+    def level(i):
+        return 3.0103 * i - 90.3
+    gains = []
+    for i in range(32):
+        if shape == "linear":
+            db = 0.0
+        elif shape == "compressive":
+            # 2:1 above -45 dB with 12 dB of make-up gain
+            db = 12.0 - max(level(i) + 45.0, 0.0) / 2
+        elif shape == "limiting":
+            # flat up to -15 dB, then the output held at -15 dB
+            db = -max(level(i) + 15.0, 0.0)
+        elif shape == "expansion":
+            # 1:3 below -60 dB
+            db = -2 * max(-60.0 - level(i), 0.0)
+        else:
+            raise ValueError(shape)
+        gains.append(min(int(round(ACO_UNITY * 10 ** (db / 20))), 0xFFFF))
+    return gains
+
+
+def aco_block(test):
+    if "aco" not in test.blocks:
+        test.blocks["aco"] = regs.RegBlock("aco", test.build_name)
+        test.shadow["aco"] = test.blocks["aco"].reset
+    return test.blocks["aco"]
+
+
+def aco_fields(test, **fields):
+    aco_block(test)
+    for name, value in fields.items():
+        test.field("aco", name, value)
+
+
+def aco_sections(test, sections):
+    for index, section in enumerate(sections):
+        base = regs.REG_BLOCK_BASE + regs.REG_BLOCK_STRIDE * regs.LATER_BLOCKS["aco_section%d" % (index + 1)]
+        for k, value in enumerate(section):
+            test.write(base + 4 * k, value & 0x3FFFF)
+    test.setup.setdefault("aco_sections", []).append(sections)
+
+
+def aco_gains(test, gains):
+    for k, gain in enumerate(gains):
+        test.write(regs.ACO_TABLE + 4 * k, gain)
+
+
+def aco_setup(test, sections=None, table="linear", **fields):
+    """Sections, table and ACO block written and committed."""
+    if sections is not None:
+        aco_sections(test, sections)
+    if table is not None:
+        aco_gains(test, aco_table(table) if isinstance(table, str) else table)
+    aco_fields(test, **fields)
+    test.flush("aco")
+    test.commit()
+
+
+def aco_tdm_input(test):
+    """Both microphones trimmed to zero and the accessory slot 0 mixed at unity, so x = 16 w exactly."""
+    test.field("pdm", "mic0_gain", 0)
+    test.field("pdm", "mic1_gain", 0)
+    test.field("pdm", "accessory_enable", 1)
+    test.field("pdm", "accessory_gain", 0x4000)
+    test.field("pdm", "tdm_slot", 0)
+    test.flush("pdm")
+    test.commit()
+
+
+def aco_tdm_audio(test, words):
+    words = np.clip(np.round(words), -32768, 32767).astype(int)
+    test.audio(np.zeros(len(words)), np.stack([words, np.zeros(len(words), dtype=int)], axis=1))
+
+
+def aco_read_status(test):
+    """ACO_STATUS and IRQ_STATUS in the middle of a sample period, clear of every event of the schedule."""
+    test.cmd("wait_tick sample 1")
+    test.cmd("wait 2000")
+    test.cmd("readlog %04x" % regs.ADDR["ACO_STATUS"])
+    test.cmd("readlog %04x" % regs.ADDR["IRQ_STATUS"])
+
+
+def aco_checks(test, *names, **facts):
+    aco = test.setup.setdefault("aco", {"checks": []})
+    aco["checks"] += list(names)
+    aco.update(facts)
+    if "aco" not in test.setup["checks"]:
+        test.setup["checks"].append("aco")
+
+
+def beam_adaptive(test):
+    test.field("fe", "beam_mode", sum(2 << (2 * s) for s in range(8)))
+    test.flush("fe")
+    test.commit()
+
+
+def t_aco_response(test):
+    standard_setup(test, hop=16)
+    beam_adaptive(test)
+    sections = aco_crossover(1000.0)
+    aco_setup(test, sections, "linear", enable=1, fade_shift=4)
+
+    # tone segments in PDM full scale, the second microphone three samples late so the beamformer adapts
+    segments = []
+    levels = {"high": 0.7, "middle": 0.7 * 10 ** (-27 / 20), "low": 0.7 * 10 ** (-52 / 20)}
+    plan = [("high", f) for f in (125.0, 250.0, 500.0, 800.0, 1000.0, 1250.0, 2000.0)]
+    plan += [("middle", 250.0), ("middle", 1000.0), ("low", 125.0), ("low", 1000.0)]
+    parts = [silence(0.001)]
+    start = 0.001
+    for name, frequency in plan:
+        seconds = max(0.003, 1.0 / frequency + 0.001)
+        parts.append(tone(seconds, frequency, levels[name], phase=len(segments)))
+        segments.append({"start_ms": 1000 * start, "ms": 1000 * seconds, "frequency": frequency, "level": name,
+                         "amplitude": levels[name]})
+        start += seconds
+    parts.append(silence(0.001))
+    mic = concat(*parts)
+    test.audio(mic, second_mic=np.roll(mic, 3))
+    test.wait_ms(len(mic) / 16.0 + 1)
+    aco_checks(test, "exact", "input", "response", segments=segments, crossover_hz=1000.0, settle_ms=1.0)
+    test.setup["checks"] += ["chain"]
+
+
+def aco_tone_word(sections, frequency, x_m, gain=ACO_UNITY):
+    return x_m / ACO_CIC_GAIN / aco_response(sections, frequency) / (gain / ACO_UNITY)
+
+
+def t_aco_tone(test):
+    standard_setup(test, hop=16)
+    aco_tdm_input(test)
+    sections = aco_crossover(1000.0)
+    aco_setup(test, sections, "linear", enable=1, fade_shift=4)
+    seconds = 0.041
+    word = aco_tone_word(sections, 500.0, ACO_STABLE / 2)
+    aco_tdm_audio(test, tone(seconds, 500.0, word))
+    test.wait_ms(30)
+
+    # a table of half gain, then new coefficients, each faded out and in under the tone
+    test.mark("aco_swap")
+    aco_setup(test, None, [ACO_UNITY // 2] * 32)
+    test.wait_ms(5)
+    test.mark("aco_coefficients")
+    aco_setup(test, aco_crossover(800.0), None)
+    test.wait_ms(seconds * 1000 - 35 + 1)
+    aco_checks(test, "exact", "input", "sinad", "fades", sinad_ms=(6.0, 30.0), sinad_hz=500.0, tone_x_m=ACO_STABLE / 2)
+    test.setup["checks"] += ["chain"]
+
+
+def t_aco_tables(test):
+    standard_setup(test, hop=16)
+    sections = aco_crossover(1000.0)
+    aco_setup(test, sections, "linear", enable=1, fade_shift=3, attack_shift=2, release_shift=6)
+    rng = test.rng
+    linear = speech_noise(0.009, 0.5, rng)
+    compressive = babble(0.009, 0.5, rng)
+    clipped_tone = clipped(0.009, 300.0, 2.0, 0.75)
+    mic = concat(silence(0.001), linear, compressive, clipped_tone, silence(0.001))
+    accessory = np.zeros((len(mic), 2), dtype=int)
+    start = 16 * 19
+    accessory[start:start + 16 * 9, 0] = np.round(16000 * np.sign(np.sin(2 * np.pi * 300.0 * np.arange(16 * 9) / RATE)))
+    test.field("pdm", "accessory_enable", 1)
+    test.flush("pdm")
+    test.commit()
+    test.audio(mic, accessory)
+    test.wait_ms(7)
+    aco_read_status(test)
+
+    test.wait_ms(1.5)
+    test.mark("aco_compressive")
+    aco_setup(test, None, "compressive")
+    test.wait_ms(7)
+    aco_read_status(test)
+
+    # the first section doubles the clipped input, so it saturates, and the ceiling clips the limited output
+    test.wait_ms(1.5)
+    test.mark("aco_limiting")
+    aco_setup(test, [[130000, 0, 0, 0, 0], sections[1]], "limiting", ceiling=4000)
+    test.wait_ms(8)
+    aco_read_status(test)
+    test.mark("aco_clear")
+    test.write(regs.ADDR["CLEAR"], regs.CLEAR_ACOUSTIC)
+    aco_read_status(test)
+    test.wait_ms(1)
+    aco_checks(test, "exact", "input", "fades", "status", "overflow", "clips")
+    test.setup["checks"] += ["chain"]
+
+
+def t_aco_delay(test):
+    standard_setup(test, hop=16)
+    aco_tdm_input(test)
+    aco_setup(test, ACO_THROUGH, "linear", enable=1, fade_shift=2, delay=0)
+
+    # Each onset is a burst after silence, whose first word is large enough to move x_m at the fourth
+    # tick of its take. The delays change during tone bursts.
+    n = int(0.029 * RATE)
+    words = np.zeros(n)
+    burst = np.array([-20000, 12000, 9000, -15000, 6000, 3000, -2000, 1000])
+    onsets = {"0": 32, "1": 96, "255": 168}
+    for at in onsets.values():
+        words[at:at + len(burst)] = burst
+    for first, last in ((48, 88), (112, 152)):
+        words[first:last] = tone((last - first) / RATE, 700.0, 9000)
+    aco_tdm_audio(test, words)
+    test.wait_ms(4)
+    test.mark("aco_delay_1")
+    aco_setup(test, None, None, delay=1)
+    test.wait_ms(4)
+    test.mark("aco_delay_255")
+    aco_setup(test, None, None, delay=255)
+    test.wait_ms(n / 16.0 - 8 + 1)
+    aco_checks(test, "exact", "input", "delay", "fades", delays=[0, 1, 255])
+    test.setup["checks"] += ["chain"]
+
+
+def t_aco_enable(test):
+    standard_setup(test, hop=16)
+    aco_setup(test, aco_crossover(1000.0), "compressive", enable=1, fade_shift=3, delay=255)
+    test.audio(concat(silence(0.001), speech_mix(test, 0.042, 0.4)))
+    test.wait_ms(20)
+    test.mark("aco_disable")
+    aco_setup(test, None, None, enable=0)
+    test.wait_ms(3)
+    test.mark("aco_enable")
+    aco_setup(test, None, None, enable=1, delay=200)
+    test.wait_ms(17)
+    aco_checks(test, "exact", "input", "fades", "fill_silent", delays=[255, 200])
+    test.setup["checks"] += ["chain"]
+
+
+def t_aco_reset(test):
+    standard_setup(test, hop=16)
+    aco_setup(test, aco_crossover(1000.0), [3277] * 32, enable=1, fade_shift=3, delay=200)
+    test.audio(concat(silence(0.001), speech_mix(test, 0.043, 0.4)))
+    test.wait_ms(16)
+
+    # the block word is written in the first cycle after the release, and the unit stays off until enabled
+    test.mark("aco_reset")
+    block = aco_block(test)
+    word = block.word(block.set(block.set(block.reset, "delay", 255), "fade_shift", 3), 0)
+    test.cmd("reset 3 2 %04x %08x" % (block.address(0), word))
+    test.read(block.address(0), word)
+    test.read(regs.ACO_TABLE, ACO_UNITY)
+    test.read(regs.ADDR["ACO_STATUS"], 0)
+    test.shadow = {name: block.reset for name, block in test.blocks.items()}
+    standard_setup(test, hop=16)
+    aco_fields(test, delay=255, fade_shift=3)
+    test.flush("aco")
+    test.commit()
+    test.wait_ms(3)
+    test.mark("aco_enable")
+    aco_setup(test, aco_crossover(1000.0), None, enable=1)
+    test.wait_ms(22)
+    aco_checks(test, "exact", "input", "fades", "fill_silent", "reset", delays=[200, 255])
+    test.setup["checks"] += ["chain"]
+
+
+def t_aco_sleep(test):
+    standard_setup(test, hop=8, agc=False)
+    aco_setup(test, aco_crossover(1000.0), "expansion", enable=1, release_shift=6)
+    # quiet noise keeps the detector below the expansion knee without reaching the wake threshold
+    quiet = 5e-5 * test.rng.standard_normal(int(0.113 * RATE))
+    test.audio(concat(silence(0.002), speech_mix(test, 0.015), quiet, speech_mix(test, 0.006)))
+    test.wait_ms(137)
+    aco_checks(test, "exact", "input", "sleep_wake", "expansion", quiet_ms=(17.0, 130.0))
+    test.setup["checks"] += ["chain"]
+
+
+def t_aco_activity(test, window_ms=40):
+    standard_setup(test, hop=16, select=8)
+    period = round(16 * 2_000_000 / 900)
+    test.field("stim", "period", period_words(period))
+    test.flush("stim")
+    test.commit()
+    aco_setup(test, aco_crossover(1000.0), "compressive", enable=1)
+    test.audio(concat(silence(0.002), speech_mix(test, (window_ms + 15) / 1000, 0.3)))
+    test.wait_ms(10)
+    test.mark("activity_start")
+    test.wait_ms(window_ms)
+    test.mark("activity_end")
+    aco_checks(test, "exact", "input", "running")
+    test.setup["checks"] += ["chain", "activity"]
+
+
+def t_aco_small(test):
+    standard_setup(test, hop=8)
+    block = aco_block(test)
+    aco_fields(test, enable=1, delay=17, ceiling=1234)
+    test.flush("aco")
+    sections = aco_crossover(1000.0)
+    aco_sections(test, sections)
+    test.commit()
+    for k in range(block.words):
+        test.read(block.address(k), block.word(test.shadow["aco"], k))
+    for index, section in enumerate(sections):
+        base = regs.REG_BLOCK_BASE + regs.REG_BLOCK_STRIDE * regs.LATER_BLOCKS["aco_section%d" % (index + 1)]
+        for k, value in enumerate(section):
+            test.read(base + 4 * k, value & 0x3FFFF)
+    test.mark("aco_table")
+    for k in (0, 1, 31, 32):
+        test.write(regs.ACO_TABLE + 4 * k, 0x800, error=1)
+        test.read(regs.ACO_TABLE + 4 * k, 0, error=1)
+    test.read(regs.ADDR["ACO_STATUS"], 0)
+    test.audio(concat(silence(0.002), speech_mix(test, 0.014, 0.4)))
+    test.wait_ms(15)
+    test.read(regs.ADDR["ACO_STATUS"], 0)
+    aco_checks(test, "pins_low")
+    test.setup["checks"] += ["chain"]
+
+
 TESTS = {
     "e2e-hop4": (lambda t: t_e2e(t, 4, seconds=0.05), 11),
     "e2e-hop16": (lambda t: t_e2e(t, 16), 12),
@@ -979,6 +1319,15 @@ TESTS = {
     "telemetry": (t_telemetry, 33),
     "irq-image-error": (t_irq_image_error, 35),
     "irq-fft-overflow": (t_irq_overflow, 36),
+    "aco-response": (t_aco_response, 50),
+    "aco-tone": (t_aco_tone, 51),
+    "aco-tables": (t_aco_tables, 52),
+    "aco-delay": (t_aco_delay, 53),
+    "aco-enable": (t_aco_enable, 54),
+    "aco-reset": (t_aco_reset, 55),
+    "aco-sleep": (t_aco_sleep, 56),
+    "aco-activity": (t_aco_activity, 57),
+    "aco-small": (t_aco_small, 58),
 }
 
 
