@@ -83,6 +83,7 @@ TESTS :=
 -include dv/tb/test.mk
 -include dv/tb/bil.mk
 -include dv/model/bil.mk
+-include dv/model/aco.mk
 
 .PHONY: all lint elab test $(TESTS)
 all: lint elab test
