@@ -229,12 +229,12 @@ H               sample taken, state and fade gain updated, applied copies loaded
 H+1 to H+5      section 1 products (b0 x, b1 x1, b2 x2, a1 w1, a2 w2)
 H+6 to H+10     section 2 products (b1 w1, b2 w2, a1 y1, a2 y2, b0 w)
 H+8             w formed, section 1 states updated
-H+13            y formed, section 2 states updated
-H+14            RAM write
-H+15            RAM read
-H+16            d taken
-H+17            envelope updated
-H+18            log level
+H+13            y formed and written to the RAM, section 2 states updated
+H+14            RAM read
+H+15            d taken
+H+16            envelope updated
+H+17            log level
+H+18            gain table read
 H+19            interpolation product issued
 H+21            gain product issued
 H+23            ceiling applied, fade product issued
