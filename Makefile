@@ -2,7 +2,8 @@ BUILD_DIR ?= build
 BUILDS := large small
 PDK_ROOT ?= /opt/pdk
 SRAM_DIR := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/verilog
-MACRO_MODELS := dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
+MACRO_MODELS := dv/lib/RM_IHPSG13_1P_256x16_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv \
+	dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv
 JOBS ?= $(shell nproc)
 
 # testbench builds: assertions on, random initial state

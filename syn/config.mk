@@ -33,7 +33,8 @@ endif
 
 # sram macros
 WCI_SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
-WCI_SRAMS = RM_IHPSG13_1P_256x48_c2_bm_bist RM_IHPSG13_1P_512x32_c2_bm_bist
+WCI_SRAMS = RM_IHPSG13_1P_256x16_c2_bm_bist RM_IHPSG13_1P_256x48_c2_bm_bist \
+	RM_IHPSG13_1P_512x32_c2_bm_bist
 
 export ADDITIONAL_LEFS = $(foreach m,$(WCI_SRAMS),$(WCI_SRAM_DIR)/lef/$(m).lef)
 export ADDITIONAL_GDS = $(foreach m,$(WCI_SRAMS),$(WCI_SRAM_DIR)/gds/$(m).gds)

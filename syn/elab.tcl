@@ -6,7 +6,9 @@ set files [expr {[info exists ::env(FILES)] ? $::env(FILES) : "-f rtl/wci_$build
 
 # macros and the clock-gate cell are black boxes, so any latch left is unintended
 read_slang -D SYNTHESIS {*}$files \
-  dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv \
+  dv/lib/RM_IHPSG13_1P_256x16_c2_bm_bist.sv dv/lib/RM_IHPSG13_1P_256x48_c2_bm_bist.sv \
+  dv/lib/RM_IHPSG13_1P_512x32_c2_bm_bist.sv \
+  --blackboxed-module RM_IHPSG13_1P_256x16_c2_bm_bist \
   --blackboxed-module RM_IHPSG13_1P_256x48_c2_bm_bist \
   --blackboxed-module RM_IHPSG13_1P_512x32_c2_bm_bist \
   --blackboxed-module wci_clock_gate \

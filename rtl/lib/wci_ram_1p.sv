@@ -14,10 +14,44 @@ module wci_ram_1p #(
     output logic [     WIDTH-1:0] rdata_o
 );
 
-  localparam int unsigned FlopBitsMax = 4096;
-  localparam bit UseMacro = (WIDTH * DEPTH) > FlopBitsMax;
+  localparam int unsigned MacroBitsMin = 4096;
+  localparam bit UseMacro = (WIDTH * DEPTH) >= MacroBitsMin;
 
-  if (UseMacro && DEPTH <= 256 && WIDTH <= 48) begin : g_macro_256x48
+  if (UseMacro && DEPTH <= 256 && WIDTH <= 16) begin : g_macro_256x16
+    localparam int unsigned MacroWidth = 16;
+    localparam int unsigned MacroAddrWidth = 8;
+    logic [MacroWidth-1:0] macro_din;
+    logic [MacroWidth-1:0] macro_dout;
+    logic [MacroAddrWidth-1:0] macro_addr;
+
+    assign macro_din  = MacroWidth'(wdata_i);
+    assign macro_addr = MacroAddrWidth'(addr_i);
+
+    RM_IHPSG13_1P_256x16_c2_bm_bist u_macro (
+        .A_CLK      (clk_i),
+        .A_MEN      (enable_i),
+        .A_WEN      (enable_i & write_i),
+        .A_REN      (enable_i & ~write_i),
+        .A_ADDR     (macro_addr),
+        .A_DIN      (macro_din),
+        .A_DLY      (1'b1),
+        .A_DOUT     (macro_dout),
+        .A_BM       ({MacroWidth{1'b1}}),
+        .A_BIST_CLK (1'b0),
+        .A_BIST_EN  (1'b0),
+        .A_BIST_MEN (1'b0),
+        .A_BIST_WEN (1'b0),
+        .A_BIST_REN (1'b0),
+        .A_BIST_ADDR('0),
+        .A_BIST_DIN ('0),
+        .A_BIST_BM  ('0)
+    );
+
+    assign rdata_o = macro_dout[WIDTH-1:0];
+
+    logic unused_dout;
+    assign unused_dout = ^macro_dout;
+  end else if (UseMacro && DEPTH <= 256 && WIDTH <= 48) begin : g_macro_256x48
     localparam int unsigned MacroWidth = 48;
     localparam int unsigned MacroAddrWidth = 8;
     logic [MacroWidth-1:0] macro_din;
