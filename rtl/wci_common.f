@@ -47,4 +47,9 @@ rtl/stim/wci_stim.sv
 rtl/link/wci_link_telemetry.sv
 rtl/link/wci_link.sv
 rtl/bil/wci_bil.sv
+rtl/aco/wci_aco_table.sv
+rtl/aco/wci_aco_level.sv
+rtl/aco/wci_aco_fade.sv
+rtl/aco/wci_aco_output.sv
+rtl/aco/wci_aco.sv
 rtl/top/wci_top.sv

@@ -61,3 +61,13 @@ localparam logic [ACO_GAIN_W-1:0] ACO_GAIN_RESET = 16'h1000;
 localparam int unsigned ACO_DELAY_DEPTH = 256;
 localparam int unsigned ACO_WORD_W = 16;
 localparam int unsigned ACO_PDM_PER_SAMPLE = CYCLES_PER_SAMPLE / PDM_PERIOD;
+
+// output states, advanced at each sample handover
+typedef enum logic [2:0] {
+  ACO_OFF      = 3'd0,
+  ACO_FILL     = 3'd1,
+  ACO_FADE_IN  = 3'd2,
+  ACO_ON       = 3'd3,
+  ACO_FADE_OUT = 3'd4,
+  ACO_FLUSH    = 3'd5
+} wci_aco_state_e;
