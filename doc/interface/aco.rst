@@ -362,6 +362,6 @@ Reset
 
 Reset puts the unit in OFF and takes ``rcv_en_o`` and ``rcv_data_o`` low at once, without a clock edge.
 It sets both copies of the gain table to 4096, clears the written and swap flags and the event pulses,
-and drops a schedule in progress. Filter, detector, CIC and modulator states are cleared by the next
-enable, not by reset. After reset the unit stays OFF until a sample is handed over with ENABLE = 1, and a
+and drops a schedule in progress. The filter, detector, CIC and modulator states are cleared by every
+enable, so no value from before it is ever used. After reset the unit stays OFF until a sample is handed over with ENABLE = 1, and a
 gain table access can be made in the first cycle after reset.
