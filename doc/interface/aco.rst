@@ -211,10 +211,10 @@ x_m = 0.78125 s, and the stable range of the modulator is +-24576 (0.75 of the f
 
 The combs run at every take, and the integrators and the modulator step at every PDM tick, from the take
 tick of the first sample after an enable up to and including the take tick at which the unit returns to
-OFF. Nothing steps at the ticks between the enable handover and that first take. ``rcv_data_o`` is a flop that takes
-``b[t] & rcv_en`` at the edge that ends tick t, with rcv_en the value ``rcv_en_o`` takes at the same edge,
-so it shows the bit of tick t from the cycle after the tick until the next tick. For bit-exact checking,
-x_m[t] is the value of ``u_output.modulator_input`` in the cycle of tick t.
+OFF. Nothing steps at the ticks between the enable handover and that first take. ``rcv_data_o`` is a
+flop that takes ``b[t] & rcv_en`` at the edge that ends tick t, with rcv_en the value ``rcv_en_o`` takes
+at the same edge, so it shows the bit of tick t from the cycle after the tick until the next tick. For
+bit-exact checking, x_m[t] is the value of ``u_output.modulator_input`` in the cycle of tick t.
 
 Timing
 ------
