@@ -247,17 +247,18 @@ saturates, and ``clip_event`` in H+24. ``overload_event`` is high for one cycle 
 clears the modulator.
 
 The take rule is N = 26 cycles: the take tick T of the sample is the first ``tick_i.pdm`` cycle at or
-after H + 26. T - H therefore lies between 26 and 75 cycles and is the same for every sample, because H
-has a fixed phase against the PDM ticks (ticks are at c mod 50 = 25). Fine corrections of the timebase keep
-80 ticks in every sample period and do not move this phase.
+after H + 26. T - H therefore lies between 26 and 75 cycles and is the same for every sample, because
+H has a fixed phase against the PDM ticks (ticks are at c mod 50 = 25). Fine corrections of the
+timebase keep 80 ticks in every sample period and do not move this phase.
 
-The first modulator bit that a sample affects is b at tick T + 200 (four ticks after the take), and x_m
-changes first at tick T + 150. The fixed delay, from the handover to the tick of the first affected bit, is
+The first modulator bit that a sample affects is b at tick T + 200 (four ticks after the take), and
+x_m changes first at tick T + 150. The fixed delay, from the handover to the tick of the first affected
+bit, is
 
 .. code-block:: text
 
-   delay = (T - H) + 200 cycles                         for D = 0
-   delay = (T - H) + 200 + 4000 D cycles                in general
+   delay = (T - H) + 200 cycles                          for D = 0
+   delay = (T - H) + 200 cycles + D sample periods       in general (4000 D cycles without corrections)
 
 and the bit appears on ``rcv_data_o`` one cycle later. For a handover at c = 80, T is at c = 125 and the
 delay is 245 cycles plus D sample periods. The delay is never more than 275 cycles plus D sample periods.
@@ -363,5 +364,5 @@ Reset
 Reset puts the unit in OFF and takes ``rcv_en_o`` and ``rcv_data_o`` low at once, without a clock edge.
 It sets both copies of the gain table to 4096, clears the written and swap flags and the event pulses,
 and drops a schedule in progress. The filter, detector, CIC and modulator states are cleared by every
-enable, so no value from before it is ever used. After reset the unit stays OFF until a sample is handed over with ENABLE = 1, and a
-gain table access can be made in the first cycle after reset.
+enable, so no value from before it is ever used. After reset the unit stays OFF until a sample is
+handed over with ENABLE = 1, and a gain table access can be made in the first cycle after reset.
