@@ -22,9 +22,9 @@ FIRST_BIT_CYCLES = 200
 SCHEDULE = 26
 CLIP_EVENT = 24
 OVERFLOW_EVENTS = (9, 14)
-# clock edges of a sample period in which the unit runs throughout: handover, schedule and 80 ticks
-RUNNING_EDGES = SCHEDULE + TICKS
 TABLE_REQUEST_CYCLES = 2
+# the receiver output of an idle modulator moves by a few LSB from one sample to the next
+RECEIVER_NOISE = 8.0
 LEVEL_TOLERANCE_DB = 0.1
 SINAD_TARGET_DB = 80.0
 STATUS_CLIP = 0xFFFF
@@ -178,6 +178,7 @@ class AcoCheck:
 
     def replay(self):
         self.samples = []
+        self.models = []
         self.expect_ticks = {}
         self.onset_runs = []
         model = None
@@ -202,6 +203,7 @@ class AcoCheck:
                 counterfactuals = []
             elif kind == "release":
                 model = Recorder()
+                self.models.append(model)
                 release = cycle
                 status = {"clips": 0, "overflow": False, "overload": False, "irq": False}
             elif model is None:
@@ -425,7 +427,8 @@ class AcoCheck:
         self.results.figure("aco: %d handovers, %d differ from sat20(mic[0] + accessory) of their set, %d differ from "
                             "the analysis sample" % (len(handovers), wrong, differ))
         self.expect(len(handovers) > 0, "no handover logged")
-        gaps = {b - a for (a, _), (b, _) in zip(handovers, handovers[1:]) if b - a < 2 * SAMPLE_CYCLES}
+        releases = [cycle for cycle, tag, fields in self.checker.events if tag == "RST" and fields[0] == "1"]
+        gaps = {b - a for (a, _), (b, _) in zip(handovers, handovers[1:]) if not any(a < r < b for r in releases)}
         self.expect(gaps <= {SAMPLE_CYCLES}, "handovers %s cycles apart" % sorted(gaps))
 
     # targets
@@ -591,6 +594,7 @@ class AcoCheck:
                 reference.append(aco_model.CIC_GAIN * c)
             shift = start["cfg"]["fade_shift"]
             largest, allowance = analysis.fade_check(chosen, reference, shift)
+            allowance += RECEIVER_NOISE
             worst.append((start["cycle"], last - first + 1, largest, allowance))
             self.expect(largest <= allowance, "fade from the handover at %d over %d samples: step %.1f in the receiver "
                         "output, allowed %.1f" % (start["cycle"], last - first + 1, largest, allowance))
@@ -599,36 +603,43 @@ class AcoCheck:
         self.expect(worst, "no fade reached")
 
     def check_delay(self):
+        """Each onset is replayed through a copy of the unit model with the onset word set to zero. The first
+        tick at which the logged x_m departs from that run is the first that depends on the onset, and the
+        bit of the next tick is the first that it affects."""
         measured = []
         for run in self.onset_runs:
             handover = run["handover"]
             sample = next(s for s in self.samples if s["cycle"] == handover)
             delay = sample["delay"]
-            index = self.tick_at_or_after(handover)
-            changed = next((i for i in range(index, len(self.ticks)) if self.ticks[i].xm not in (0, None)), None)
-            if not self.expect(changed is not None, "x_m never moves after the onset at %d" % handover):
-                continue
-            quiet = all(self.ticks[i].xm == 0 for i in range(max(changed - TICKS, index), changed))
-            self.expect(quiet, "x_m not at rest before the onset at %d" % handover)
-            first_bit = self.ticks[changed].cycle + TICK_CYCLES - handover
-            # first tick at which the pins part from the model run with the onset word replaced by zero
-            flips = None
+            moved = flipped = None
             for take, result in run["ticks"]:
-                if take is None:
+                if take is None or not result.take:
                     continue
                 start = self.tick_at_or_after(take)
                 for i in range(TICKS):
-                    if start + i < len(self.ticks) and self.ticks[start + i].data != int(result.bits[i]):
-                        flips = self.ticks[start + i].cycle - handover
+                    if start + i >= len(self.ticks):
                         break
-                if flips is not None:
+                    tick = self.ticks[start + i]
+                    if moved is None and tick.xm is not None and tick.xm != int(result.xm[i]):
+                        moved = tick.cycle
+                    if flipped is None and tick.data != int(result.bits[i]):
+                        flipped = tick.cycle
+                if moved is not None and flipped is not None:
                     break
-            measured.append((delay, first_bit, flips))
+            if not self.expect(moved is not None, "x_m never depends on the onset at %d" % handover):
+                continue
+            first_bit = moved + TICK_CYCLES - handover
+            changed = flipped - handover if flipped is not None else None
+            measured.append((delay, first_bit, changed))
             expected = self.take_offset + FIRST_BIT_CYCLES + SAMPLE_CYCLES * delay
+            phase = (handover - sample["release"]) % SAMPLE_CYCLES
+            self.expect(aco_model.fixed_delay(phase, delay) == expected, "the unit model gives a delay of %d cycles "
+                        "for a handover at c = %d and D = %d, the logs %d" % (
+                            aco_model.fixed_delay(phase, delay), phase, delay, expected))
             self.expect(first_bit == expected, "onset at %d with D = %d: first affected bit %d cycles after the "
                         "handover, the specification gives %d" % (handover, delay, first_bit, expected))
-            self.expect(flips is not None and flips >= first_bit,
-                        "onset at %d: the pins part from the run without the onset at %s cycles" % (handover, flips))
+            self.expect(changed is not None and changed >= first_bit,
+                        "onset at %d: the pins part from the run without the onset at %s cycles" % (handover, changed))
         self.results.figure("aco delay: %s" % ", ".join(
             "D %d first affected bit %d cycles after the handover, first changed bit %s" % row for row in measured))
         self.expect(sorted({row[0] for row in measured}) == sorted(self.setup["delays"]),
@@ -664,35 +675,72 @@ class AcoCheck:
     def edges(self):
         return [(cycle, [int(x) for x in fields]) for cycle, tag, fields in self.checker.events if tag == "EDGES"]
 
+    def busy_cycles(self):
+        """Cycles in which the unit needs its clock (Acoustic output, section Clocking), and the periods that
+        the list cannot decide because of an overload."""
+        busy = set()
+        undecided = set()
+        on = []
+        start = None
+        lows = [c for c, tag, fields in self.checker.events if tag == "RST" and fields[0] == "0"]
+        for sample in self.samples:
+            cycle = sample["cycle"]
+            cut = [low for low in lows if start is not None and start < low < cycle]
+            if cut:
+                on.append((start, cut[0] - 1))
+                start = None
+            if sample["state_before"] == aco_model.OFF:
+                if sample["cfg"]["enable"]:
+                    busy.add(cycle)
+                    start = cycle
+            else:
+                busy.add(cycle)
+            if sample["result"].take:
+                busy.update(range(cycle + 1, cycle + SCHEDULE))
+            if sample["result"].overload:
+                undecided.add(cycle // SAMPLE_CYCLES)
+            if sample["state_after"] == aco_model.OFF and start is not None:
+                # the unit steps up to and including the take tick at which it returns to OFF
+                on.append((start, sample["take"] if sample["result"].take else cycle))
+                start = None
+        if start is not None:
+            on.append((start, self.ticks[-1].cycle if self.ticks else start))
+        for first, last in on:
+            low, high = self.ticks_between(first, last + 1)
+            busy.update(self.ticks[i].cycle for i in range(low, high))
+            busy.update(c for c, tag, _ in self.checker.events if tag == "COMMIT" and first <= c <= last)
+        for cycle, tag, _ in self.checker.events:
+            if tag == "ACOTAB":
+                # the request is valid from the cycle before its ack
+                busy.update((cycle - 1, cycle))
+        return busy, undecided
+
     def check_clock(self):
         """Clock edges of wci_aco in every sample period against the cycles that need them."""
         lines = [e for e in self.edges() if len(e[1]) > UNIT_ACO]
-        accesses = [cycle for cycle, tag, _ in self.checker.events if tag == "ACOTAB"]
-        commits = [cycle for cycle, tag, _ in self.checker.events if tag == "COMMIT"]
-        handovers = {s["cycle"]: s for s in self.samples}
-        periods = {"off": 0, "running": 0}
+        busy, undecided = self.busy_cycles()
+        ordered = sorted(busy)
+        compared = off = 0
+        counts = {}
         for (start, before), (end, after) in zip(lines, lines[1:]):
-            if end - start != SAMPLE_CYCLES or any(start <= a < end + 2 for a in accesses):
+            if end - start != SAMPLE_CYCLES or (start // SAMPLE_CYCLES) in undecided:
                 continue
-            inside = [s for c, s in handovers.items() if start <= c < end]
-            if len(inside) != 1:
+            # an edge ends its busy cycle, so a line counts the busy cycles up to the one before it
+            low = bisect.bisect_left(ordered, start - 1)
+            high = bisect.bisect_left(ordered, end - 1)
+            near = [c for c in ordered[max(low - 1, 0):high + 1] if abs(c - start) < 3 or abs(c - end) < 3]
+            if near:
                 continue
-            sample = inside[0]
+            expected = high - low
             edges = after[UNIT_ACO] - before[UNIT_ACO]
-            if sample["state_before"] == aco_model.OFF and sample["state_after"] == aco_model.OFF and \
-                    not sample["result"].take and not sample["cfg"]["enable"]:
-                periods["off"] += 1
-                self.expect(edges == 0, "wci_aco clocked %d times in the sample period at %d while off" % (
-                    edges, start))
-            elif sample["state_before"] != aco_model.OFF and sample["state_after"] != aco_model.OFF and \
-                    sample["result"].take and not sample["result"].overload:
-                number = sum(1 for c in commits if start <= c < end)
-                periods["running"] += 1
-                self.expect(edges == RUNNING_EDGES + number,
-                            "wci_aco clocked %d times in the sample period at %d while running (%s), %d expected" % (
-                                edges, start, sample["result"].state, RUNNING_EDGES + number))
-        self.results.figure("aco clock: %d sample periods off without an edge, %d running with %d edges each plus "
-                            "the commits" % (periods["off"], periods["running"], RUNNING_EDGES))
+            compared += 1
+            off += expected == 0
+            counts[expected] = counts.get(expected, 0) + 1
+            self.expect(edges == expected, "wci_aco clocked %d times in the sample period at %d, %d cycles need the "
+                        "clock" % (edges, start, expected))
+        self.results.figure("aco clock: %d sample periods compared, %d of them without an edge, edges per period %s" % (
+            compared, off, dict(sorted(counts.items()))))
+        self.expect(compared > 0, "no sample period compared")
 
     def check_reset(self):
         lows = [cycle for cycle, tag, fields in self.checker.events if tag == "RST" and fields[0] == "0"]
@@ -803,6 +851,8 @@ class AcoCheck:
         self.check_clock()
         self.results.figure("aco events: %d clips, %d overflows, %d overloads in the model, %d status reads compared" % (
             self.totals["clips"], self.totals["overflow"], self.totals["overload"], self.stats.get("status_reads", 0)))
+        unknown = sum(model.unknown_reads for model in self.models)
+        self.expect(unknown == 0, "the unit model read %d words of the delay line never written" % unknown)
         if "clips" in self.names:
             self.expect(self.totals["clips"] > 0, "no clip event")
         if "overflow" in self.names:

@@ -68,15 +68,15 @@ TOP_LIST := \
 	rand-small-4:small:8000000 \
 	rand-large-6:large:8000000 \
 	rand-small-5:small:8000000 \
-	aco-response:large:3600000 \
-	aco-tone:large:2900000 \
-	aco-tables:large:2200000 \
-	aco-delay:large:2200000 \
-	aco-enable:large:2900000 \
-	aco-reset:large:3100000 \
-	aco-sleep:large:9300000 \
-	aco-activity:large:3800000 \
-	aco-small:small:1300000
+	aco-response:large:3500000 \
+	aco-tone:large:2850000 \
+	aco-tables:large:1800000 \
+	aco-delay:large:2050000 \
+	aco-enable:large:2700000 \
+	aco-reset:large:2800000 \
+	aco-sleep:large:8800000 \
+	aco-activity:large:3400000 \
+	aco-small:small:1050000
 
 top_name = $(word 1,$(subst :, ,$(1)))
 top_build = $(word 2,$(subst :, ,$(1)))

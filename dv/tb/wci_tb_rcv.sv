@@ -92,6 +92,7 @@ module wci_tb_rcv #(
   // produced, whichever edge around the tick loads it.
   always @(negedge clk_i) begin
     logic tick_pin;
+    int unsigned offset;
     tick_pin = pdm_clk_q && !pdm_clk_i;
     if (rst_ni !== 1'b1) begin
       if (rcv_data_i !== 1'b0 || rcv_en_i !== 1'b0)
@@ -120,7 +121,7 @@ module wci_tb_rcv #(
         latest_tick = own_cycle;
       end
       if (rst_q === 1'b1 && {rcv_data_i, rcv_en_i} !== {rcv_data_q, rcv_en_q}) begin
-        int unsigned offset = int'((own_cycle - latest_tick) % TickCycles);
+        offset = int'((own_cycle - latest_tick) % TickCycles);
         if (change_offsets.exists(offset)) change_offsets[offset]++;
         else change_offsets[offset] = 1;
       end

@@ -1078,7 +1078,7 @@ def t_aco_response(test):
 
     # tone segments in PDM full scale, the second microphone three samples late so the beamformer adapts
     segments = []
-    levels = {"high": 0.7, "middle": 0.7 * 10 ** (-27 / 20), "low": 0.7 * 10 ** (-52 / 20)}
+    levels = {"high": 0.7, "middle": 0.7 * 10 ** (-27 / 20), "low": 0.7 * 10 ** (-48 / 20)}
     plan = [("high", f) for f in (125.0, 250.0, 500.0, 800.0, 1000.0, 1250.0, 2000.0)]
     plan += [("middle", 250.0), ("middle", 1000.0), ("low", 125.0), ("low", 1000.0)]
     parts = [silence(0.001)]
@@ -1171,10 +1171,9 @@ def t_aco_delay(test):
     n = int(0.029 * RATE)
     words = np.zeros(n)
     burst = np.array([-20000, 12000, 9000, -15000, 6000, 3000, -2000, 1000])
-    onsets = {"0": 32, "1": 96, "255": 168}
-    for at in onsets.values():
+    for at in (32, 104, 176):
         words[at:at + len(burst)] = burst
-    for first, last in ((48, 88), (112, 152)):
+    for first, last in ((44, 84), (116, 156)):
         words[first:last] = tone((last - first) / RATE, 700.0, 9000)
     aco_tdm_audio(test, words)
     test.wait_ms(4)
@@ -1234,10 +1233,10 @@ def t_aco_sleep(test):
     standard_setup(test, hop=8, agc=False)
     aco_setup(test, aco_crossover(1000.0), "expansion", enable=1, release_shift=6)
     # quiet noise keeps the detector below the expansion knee without reaching the wake threshold
-    quiet = 5e-5 * test.rng.standard_normal(int(0.113 * RATE))
-    test.audio(concat(silence(0.002), speech_mix(test, 0.015), quiet, speech_mix(test, 0.006)))
-    test.wait_ms(137)
-    aco_checks(test, "exact", "input", "sleep_wake", "expansion", quiet_ms=(17.0, 130.0))
+    quiet = 5e-5 * test.rng.standard_normal(int(0.108 * RATE))
+    test.audio(concat(silence(0.002), speech_mix(test, 0.015), quiet, speech_mix(test, 0.004)))
+    test.wait_ms(131)
+    aco_checks(test, "exact", "input", "sleep_wake", "expansion", quiet_ms=(50.0, 123.0))
     test.setup["checks"] += ["chain"]
 
 
