@@ -50,6 +50,9 @@ uses modules, tasks and queues.
      - Record the ticks, samples, bins, channel records, bit planes, votes, strategy, selected, mapped
        and pulse records, slot decisions, faults, link status events, ``irq_o`` and the clock edges of
        every gated unit from the nets of wci_top
+   * - Receiver
+     - ``wci_tb_rcv.sv``
+     - Records ``rcv_en_o`` and ``rcv_data_o`` at every PDM tick, see Acoustic output
    * - Watchdog
      - ``wci_tb.sv``
      - Fails the test when the program has not finished after the cycle limit of the test
@@ -764,7 +767,9 @@ gate, the other 21 electrode map rows among them, follows the rules of the table
 
 The flops of wci_bil are counted at the edges of its own gate, like those of the other units. When the
 program never writes the role word of the BIL block, the role stays off from reset and the check fails on
-any edge of wci_bil in the window.
+any edge of wci_bil in the window. In the same way a test without the acoustic output fails on any edge
+of wci_aco in the window. ``test-top-aco-activity`` measures the same workload with the acoustic output
+on (see Acoustic output).
 
 The workload is the speech mix at hop 16, with 8 of 22 channels selected and a pulse period of 35,556
 (900 pulses per second) under every strategy. The check fails when another period is committed and
@@ -837,6 +842,211 @@ lockout, a sleep and a wake, an open electrode skipped while queued, exactly one
 running 12 bits, a frame at hop 32 with every channel carried from hop 4, the worst frame of the record
 timing, a clear of the lockout inside a frame taken in a ramp. The monitor counts per test (frames,
 drops, keepalives, records, suppressed and skipped records, resets, wakes) are printed with the result.
+
+Acoustic output
+===============
+
+wci_aco drives the receiver pins ``rcv_data_o`` and ``rcv_en_o`` of the large build. Its tests run on
+the top-level testbench, with the standard setup and every check of the other tests, and add a receiver
+model, four monitor records and ``dv/model/check_aco.py``, which ``check_top.py`` calls for the tests
+that turn the acoustic output on. Every other test must keep both receiver pins low at every PDM tick,
+and its activity window must show no clock edge of wci_aco.
+
+Records
+-------
+
+The receiver model (``wci_tb_rcv.sv``) takes the PDM tick as the cycle in which ``pdm_clk_o`` falls and
+checks it against ``tick.pdm``. For every tick it records the two pins 25 cycles after the tick, where
+they show the bit of that tick, and the value of ``u_output.modulator_input`` of wci_aco in the tick
+cycle, which the interface specification names for bit-exact checking. One line of ``rcv.log`` holds up
+to 80 ticks, in hexadecimal. The model fails the test when ``rcv_data_o`` is high while ``rcv_en_o`` is
+low in any cycle, when a pin is unknown, and when a pin is high in reset or 1 ns after ``rst_ni`` falls.
+It also counts in which cycle after a tick the pins change, and the check requires the cycle after the
+tick. In the gate-level runs the modulator input is not recorded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Logged
+   * - ``ACO``
+     - Cycle and value of every ``acoustic_sample`` handover from wci_fe
+   * - ``ACOCFG``
+     - The committed ACO and section blocks (``aco_cfg``, ``aco_section``) at each release of the reset and
+       in every cycle in which they change
+   * - ``COMMIT``
+     - Every ``tick.commit`` cycle
+   * - ``ACOTAB``
+     - Every answer of the gain table on the configuration bus, with address, write, data, read data and
+       error
+
+The port trace also carries the two receiver pins.
+
+Model replay
+------------
+
+The check replays the records in cycle order through the unit model ``dv/model/wci_aco_model.py``, a new
+instance at every release. A table write reaches the model in the cycle after its ack, a commit in its
+cycle and a handover with the settings logged up to its cycle. The take tick of a handover is the first
+PDM tick at or after the handover plus 26 cycles, and the 80 ticks from it are compared with the model's
+``en``, ``bits`` and ``xm`` of that sample. x_m is compared only while the unit steps, so at the take tick
+alone for the sample at which it returns to OFF. A tick outside every sample window must show both pins
+low. The replay also checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Input
+     - Every handover equals sat20(mic[0] + accessory) of the last microphone set before it, one handover
+       every 4,000 cycles
+   * - Settings
+     - The committed blocks on the nets equal the APB writes to the ACO blocks, committed at every
+       ``tick.commit``
+   * - ACO_STATUS
+     - Clip count, OVERFLOW and OVERLOAD from the model's events since the last CLEAR with bit 6, taken at
+       H + 24 and H + 9 of their handover H, OUTPUT_ON from ``rcv_en_o`` of the model and SETTLED from its
+       state and pending change. IRQ_STATUS bit 11 from the model's overload events. The tests read both
+       registers 2,000 cycles into a sample period, and a read within a schedule fails as undecided
+   * - Clock
+     - In every sample period the edges of the wci_aco gate equal the cycles that need the clock
+       (Washoe-CI interface specification, section Acoustic output, Clocking): the handover while the unit is on or enabling, the 25
+       cycles of a processed schedule, the PDM ticks and commits from the enable handover to the take at
+       which the unit returns to OFF, and two cycles per table request. A period with an overload, or with
+       such a cycle within 3 cycles of its ends, is left out
+   * - Delay line
+     - The model reads no word of the delay line that was never written
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus and checks
+   * - aco-response
+     - Tones through the front microphone with the beamformer adaptive under every strategy and the rear
+       microphone three samples late, a Linkwitz-Riley crossover at 1 kHz (two equal Butterworth
+       sections) and a unity table. Eleven segments from 125 Hz to 2 kHz at -5 to -59 dB of full scale
+       (32,768). Each level is a least-squares sine fit of x_m over the ticks of the segment after 1 ms,
+       against the same fit of the double-precision path (``aco_analysis.float_path`` and
+       ``float_interpolate``) of the handovers. Up to the crossover the difference must be at most 0.1 dB
+       and every level within 60 dB of full scale, and the sweep must reach below -50 dB
+   * - aco-tone
+     - A 500 Hz tone from the TDM slot with both microphones trimmed to zero, at an x_m amplitude of
+       12,288 (-6 dB of the stable range). SINAD of the receiver output over 384 samples (6 to 30 ms),
+       then a table of half gain and new coefficients, each faded out and in under the tone
+   * - aco-tables
+     - Speech-shaped noise through a linear table, babble through a compressive one (2:1 above -45 dB),
+       then speech-shaped noise and a clipped 300 Hz tone plus a square accessory that saturates x through
+       a limiting table with a ceiling of 4,000 and a first section of gain 1.98, which saturates.
+       ACO_STATUS and IRQ_STATUS are read after each part and after a CLEAR with bit 6, and the test fails
+       without clip and overflow events
+   * - aco-delay
+     - Bursts after silence at D = 0, 1 and 255, with the changes of D committed during tone bursts
+   * - aco-enable
+     - Enable with D = 255 from random initial state, disable to OFF, and enable again with D = 200 while
+       the delay line holds the old audio
+   * - aco-reset
+     - Enable with D = 200 from random initial state, reset while the output is on with a write of the
+       ACO block in the first cycle after the release, read back with the gain table entry 0 and
+       ACO_STATUS, 3 ms of setup without ENABLE, then an enable with D = 255
+   * - aco-sleep
+     - Speech, 108 ms of noise 86 dB below full scale through an expansion table (1:3 below -60 dB) and
+       speech again, hop 8 without AGC
+   * - aco-activity
+     - The activity workload with the acoustic output on through a compressive table, 40 ms window
+   * - aco-small
+     - Small build. The ACO blocks written, committed and read back, gain table entries 0, 1, 31 and 32
+       written and read with PSLVERR, ACO_STATUS read as zero before and after 14 ms of speech, and both
+       pins low at every tick
+
+Every test compares every tick bit-exactly. The measurements of each test are listed below. A
+measurement fails the test when its case is not reached.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measurement
+     - Tests
+     - Rule
+   * - Delay
+     - aco-delay
+     - An onset is a non-zero handover after at least 16 zero ones while the unit is on. A copy of the model
+       from that handover on, with the onset word set to zero, gives the first tick at which the logged x_m
+       depends on the onset. The bit of the next tick is the first that it affects, and it must lie
+       (T - H) + 200 + 4,000 D cycles after the handover, with T - H the take offset of the logs. An onset
+       must be measured at every D of the test, and the D of every compared tick is reported
+   * - Fades
+     - aco-tone, aco-tables, aco-delay, aco-enable, aco-reset
+     - A fade runs over the samples in FADE_OUT or FADE_IN and those in FILL with ``rcv_en_o`` high. The
+       receiver output (``aco_analysis.receiver`` on the bits, zero while ``rcv_en_o`` is low) from two
+       samples before to three after must step by no more than ``aco_analysis.fade_check`` allows from the
+       unfaded output of the model (0.78125 times the clipped gain product) plus 8 LSB for the idle noise
+       of the receiver output
+   * - Fill
+     - aco-enable, aco-reset
+     - After every enable out of OFF, x_m stays zero until three ticks past the take of the first sample
+       with phi > 0, which is handed over D + 1 sample periods after the enable, and ``rcv_en_o`` rises
+       exactly one sample period before that take
+   * - Reset
+     - aco-reset
+     - The reset falls with ``rcv_en_o`` high. The first transfer completes two cycles after the release,
+       both pins stay low until the enable, and wci_aco sees no more clock edges than the table requests
+       give
+   * - Sleep
+     - aco-sleep
+     - From 100 ms after the last loud sample to the wake, no edge at wci_fft, wci_feat and wci_tree and no
+       frame start, while wci_aco is clocked and ``rcv_en_o`` stays high. Frames start again after the wake
+   * - Expansion
+     - aco-sleep
+     - x_m over the quiet part from 50 ms on, once the envelope has fallen below the knee, at least 20 dB
+       below the double-precision path through a unity table
+   * - Activity
+     - aco-activity
+     - As activity, below 8 %, with the output on at every tick of the window
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Measured
+     - Test
+   * - Bit-exact pins and modulator input
+     - Every compared tick equal in every test
+     - all
+   * - Response within 0.1 dB of the double-precision model, 125 Hz to the crossover, within 60 dB of full
+       scale
+     - 0.002 dB at most over 9 tones from -5.3 to -58.7 dB
+     - aco-response
+   * - SINAD at least 80 dB, 100 Hz to 2 kHz, 500 Hz at -6 dB of the stable range
+     - 104.0 dB (x_m amplitude 12,229)
+     - aco-tone
+   * - Delay (T - H) + 200 cycles plus D sample periods
+     - 274, 4,274 and 1,020,274 cycles for D = 0, 1 and 255 (handover at c = 51, take at c = 125)
+     - aco-delay
+   * - Activity with the acoustic output on
+     - 1.58 % of 28,207 flops over 40 ms, wci_aco at 26.2 edges per 1,000 cycles
+     - aco-activity
+   * - No edge at wci_fft, wci_feat and wci_tree after 100 ms of silence
+     - None over the 12.5 ms before the wake, wci_aco running
+     - aco-sleep
+
+Limits
+------
+
+The modulator input is read through a hierarchical name inside wci_aco, because the pins alone do not
+show which tick a sample first reaches. A model copy with the onset replaced is needed for the same
+reason, so the delay is measured on the logged x_m against the unit model, and the first bit that
+changes on ``rcv_data_o`` comes up to 20 ticks later than the first bit affected. No test reaches an
+overload of the modulator, because x_m is held within the stable range, so OVERLOAD and interrupt 11 are
+only compared as zero. The acoustic tests have no gates-open run. The clock check counts the edges of the
+unit in every period instead, which finds a missing as well as an extra clock cycle.
 
 Bilateral synchronization
 =========================
@@ -1913,30 +2123,34 @@ simulates at about half the speed of the large one.
    * - CPU time
      - Runs in the order of ``SUITE_ORDER``, with their CPU time in s
    * - Over 150 s
-     - dr8-sleep-gates-open (208), e2e-small-gates-open (205), rand-small-2 (176), e2e-small (170),
-       rand-small-4 (166), rand-small-5 (165), small-hop32 (151)
+     - dr8-sleep-gates-open (208), e2e-small-gates-open (205), aco-sleep (195), rand-small-2 (176),
+       e2e-small (170), rand-small-4 (166), rand-small-5 (165), small-hop32 (151)
    * - 100 to 150 s
      - rand-small-1 (149), rand-small-3 (149), reset-small (144), dr8-sleep (140),
        e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit (102)
    * - 70 to 100 s
      - rand-large-1 (92), dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6
        (83), e2e-hop4-gates-open (79), e2e-hop16 (79), rand-large-2 (78), latency-all-channel (78),
-       e2e-all-channel (77), latency (77), rand-large-5 (75), accuracy (75), test-stim (74),
-       telemetry-gates-open (74), zc (73), reset (72), dr5-reset-hop4 (72), dr1-long-phase-hop32 (71)
+       aco-response (78), e2e-all-channel (77), latency (77), rand-large-5 (75), accuracy (75),
+       test-stim (74), telemetry-gates-open (74), zc (73), reset (72), dr5-reset-hop4 (72),
+       dr1-long-phase-hop32 (71)
    * - 40 to 70 s
-     - e2e-hop32 (70), e2e-hop4 (67), dr1-in-phase-hop4 (66), rand-large-4 (66), dr2-drop (61),
-       corner-swap-mid-traversal (58), dr6-reversed-map (56), test-tree (55), corner-threshold-equal
-       (50), test-map (48), telemetry (48), test-fe (43)
+     - aco-activity (70), e2e-hop32 (70), e2e-hop4 (67), dr1-in-phase-hop4 (66), rand-large-4 (66),
+       aco-reset (65), aco-enable (63), dr2-drop (61), corner-swap-mid-traversal (58), aco-tone (57),
+       dr6-reversed-map (56), test-tree (55), corner-threshold-equal (50), test-map (48), telemetry (48),
+       test-fe (43), aco-delay (42), aco-tables (42)
    * - 20 to 40 s
      - corner-dwell-flip (40), test-env (35), test-feat (34), test-link (34), stim-kept-interval-small
-       (33), stim-backlog (33), stim-worst-frame-small (32), test-pdm (32), test-sel (29), test-arb
-       (29), test-fft (28)
+       (33), stim-backlog (33), aco-small (32), stim-worst-frame-small (32), test-pdm (32), test-sel (29),
+       test-arb (29), test-fft (28)
    * - Below 20 s
      - stim-clear-ramp (17), irq-fft-overflow (16), stim-worst-frame (15), stim-kept-interval (15),
        stim-hop-change (14), irq-image-error (7)
 
 The times of test-ctl, test-sel and test-stim above were measured before their cases of bilateral
-synchronization were added and have not been measured since.
+synchronization were added and have not been measured since. The acoustic output runs were measured
+later in the same way, two at a time, at a load average of about 7 to 8, and the other runs have not
+been measured again with wci_aco in the large build.
 
 The tests of bilateral synchronization are not in ``SUITE_ORDER``, so they start ahead of the listed
 runs. Their binaries (``bil-top-large`` and ``bil-top-small`` in the build folder) are built by the suite

@@ -70,7 +70,7 @@ TOP_LIST := \
 	rand-small-5:small:8000000 \
 	aco-response:large:3500000 \
 	aco-tone:large:2850000 \
-	aco-tables:large:1800000 \
+	aco-tables:large:2000000 \
 	aco-delay:large:2050000 \
 	aco-enable:large:2700000 \
 	aco-reset:large:2800000 \
@@ -161,6 +161,7 @@ TOP_RUNS += $(foreach name,$(TOP_GATES),$(BUILD_DIR)/$(name)-gates-open/sim.stat
 SUITE_ORDER := \
 	dr8-sleep-gates-open \
 	e2e-small-gates-open \
+	aco-sleep \
 	rand-small-2 \
 	e2e-small \
 	rand-small-4 \
@@ -183,6 +184,7 @@ SUITE_ORDER := \
 	e2e-hop16 \
 	rand-large-2 \
 	latency-all-channel \
+	aco-response \
 	e2e-all-channel \
 	latency \
 	rand-large-5 \
@@ -193,24 +195,31 @@ SUITE_ORDER := \
 	reset \
 	dr5-reset-hop4 \
 	dr1-long-phase-hop32 \
+	aco-activity \
 	e2e-hop32 \
 	e2e-hop4 \
 	dr1-in-phase-hop4 \
 	rand-large-4 \
+	aco-reset \
+	aco-enable \
 	dr2-drop \
 	corner-swap-mid-traversal \
+	aco-tone \
 	dr6-reversed-map \
 	test-tree \
 	corner-threshold-equal \
 	test-map \
 	telemetry \
 	test-fe \
+	aco-delay \
+	aco-tables \
 	corner-dwell-flip \
 	test-env \
 	test-feat \
 	test-link \
 	stim-kept-interval-small \
 	stim-backlog \
+	aco-small \
 	stim-worst-frame-small \
 	test-pdm \
 	test-sel \

@@ -1129,11 +1129,12 @@ def t_aco_tables(test):
     rng = test.rng
     linear = speech_noise(0.009, 0.5, rng)
     compressive = babble(0.009, 0.5, rng)
-    clipped_tone = clipped(0.009, 300.0, 2.0, 0.75)
-    mic = concat(silence(0.001), linear, compressive, clipped_tone, silence(0.001))
+    limited = speech_noise(0.004, 0.6, rng)
+    clipped_tone = clipped(0.008, 300.0, 2.0, 0.75)
+    mic = concat(silence(0.001), linear, compressive, limited, clipped_tone, silence(0.001))
     accessory = np.zeros((len(mic), 2), dtype=int)
-    start = 16 * 19
-    accessory[start:start + 16 * 9, 0] = np.round(16000 * np.sign(np.sin(2 * np.pi * 300.0 * np.arange(16 * 9) / RATE)))
+    start = 16 * 23
+    accessory[start:start + 16 * 8, 0] = np.round(16000 * np.sign(np.sin(2 * np.pi * 300.0 * np.arange(16 * 8) / RATE)))
     test.field("pdm", "accessory_enable", 1)
     test.flush("pdm")
     test.commit()
@@ -1151,7 +1152,7 @@ def t_aco_tables(test):
     test.wait_ms(1.5)
     test.mark("aco_limiting")
     aco_setup(test, [[130000, 0, 0, 0, 0], sections[1]], "limiting", ceiling=4000)
-    test.wait_ms(8)
+    test.wait_ms(11)
     aco_read_status(test)
     test.mark("aco_clear")
     test.write(regs.ADDR["CLEAR"], regs.CLEAR_ACOUSTIC)
