@@ -1045,7 +1045,9 @@ show which tick a sample first reaches. A model copy with the onset replaced is 
 reason, so the delay is measured on the logged x_m against the unit model, and the first bit that
 changes on ``rcv_data_o`` comes up to 20 ticks later than the first bit affected. No test reaches an
 overload of the modulator, because x_m is held within the stable range, so OVERLOAD and interrupt 11 are
-only compared as zero. The acoustic tests have no gates-open run. The clock check counts the edges of the
+only compared as zero and the cover point of the overload is not reached. The RTL asserts that its
+modulator input stays within the stable range, so the input cannot be forced beyond it from the
+testbench either. The acoustic tests have no gates-open run. The clock check counts the edges of the
 unit in every period instead, which finds a missing as well as an extra clock cycle.
 
 Bilateral synchronization

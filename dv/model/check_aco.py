@@ -352,11 +352,6 @@ class AcoCheck:
         compared = 0
         compared_xm = 0
         delays = set()
-        first_take = {}
-        for sample in self.samples:
-            if sample.get("take") is not None and sample["result"].take:
-                first_take.setdefault(sample["release"], sample["take"])
-        releases = sorted(first_take)
         for index, tick in enumerate(self.ticks):
             expected = self.expect_ticks.get(index)
             if expected is None:
@@ -421,13 +416,14 @@ class AcoCheck:
                 if wrong <= 3:
                     self.fail("handover at %d is %d, the microphone set at %d gives sat20(%d + %d) = %d" % (
                         cycle, x, mics[index][0], values[0], values[2], expected))
-        phases = {(cycle - self.marks.get("audio", 0)) % SAMPLE_CYCLES for cycle, _ in handovers}
+        releases = [cycle for cycle, tag, fields in self.checker.events if tag == "RST" and fields[0] == "1"]
+        phases = {(cycle - max(r for r in releases if r < cycle)) % SAMPLE_CYCLES for cycle, _ in handovers}
         samples = [(c, int(f[0])) for c, tag, f in self.checker.events if tag == "SAMPLE"]
         differ = sum(1 for (_, a), (_, b) in zip(handovers, samples) if a != b)
-        self.results.figure("aco: %d handovers, %d differ from sat20(mic[0] + accessory) of their set, %d differ from "
-                            "the analysis sample" % (len(handovers), wrong, differ))
+        self.results.figure("aco: %d handovers at c = %s, %d differ from sat20(mic[0] + accessory) of their set, %d "
+                            "differ from the analysis sample" % (len(handovers), sorted(phases), wrong, differ))
         self.expect(len(handovers) > 0, "no handover logged")
-        releases = [cycle for cycle, tag, fields in self.checker.events if tag == "RST" and fields[0] == "1"]
+        self.expect(len(phases) == 1, "handovers at c = %s of the sample period" % sorted(phases))
         gaps = {b - a for (a, _), (b, _) in zip(handovers, handovers[1:]) if not any(a < r < b for r in releases)}
         self.expect(gaps <= {SAMPLE_CYCLES}, "handovers %s cycles apart" % sorted(gaps))
 
