@@ -202,6 +202,10 @@ module wci_aco
   sample_t section2_out1_q;
   sample_t section2_out2_q;
 
+  // rounding residues of each section, fed back as 2 e1 - e2
+  logic signed [SectionCount-1:0][15:0] residue1_q;
+  logic signed [SectionCount-1:0][15:0] residue2_q;
+
   // shared multiplier
   logic mul_valid;
   logic signed [MulAWidth-1:0] mul_a;
@@ -327,6 +331,8 @@ module wci_aco
   // crossover accumulation, two cycles after each issue
   logic signed [AccW-1:0] acc_q;
   logic signed [AccW-1:0] term;
+  logic signed [AccW-1:0] feedback;
+  logic signed [15:0] residue;
   logic accumulate;
   logic first_term;
   logic negate;
@@ -339,11 +345,24 @@ module wci_aco
   assign negate = step_q inside {5'd5, 5'd6, 5'd9, 5'd10};
   assign term = negate ? -AccW'(product) : AccW'(product);
 
-  always_ff @(posedge clk_i) begin
-    if (accumulate) begin
-      acc_q <= first_term ? term : acc_q + term;
+  // The poles of a low crossover lie close to z = 1, where plain rounding of a direct-form-I
+  // section costs tenths of a dB at -60 dB. Second-order error feedback shapes that noise away
+  // from the passband without a product.
+  always_comb begin
+    if (step_q == StepSection1First) begin
+      feedback = (AccW'(residue1_q[0]) <<< 1) - AccW'(residue2_q[0]);
+    end else begin
+      feedback = (AccW'(residue1_q[1]) <<< 1) - AccW'(residue2_q[1]);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (accumulate) begin
+      acc_q <= first_term ? term + feedback : acc_q + term;
+    end
+  end
+
+  assign residue = acc_q[15:0];
 
   assign section_full = SectionW'((acc_q + SectionHalf) >>> 16);
   assign section_overflow = section_full > SampleMax || section_full < SampleMin;
@@ -359,14 +378,20 @@ module wci_aco
       section1_out2_q <= '0;
       section2_out1_q <= '0;
       section2_out2_q <= '0;
+      residue1_q      <= '0;
+      residue2_q      <= '0;
     end else if (running_q && step_q == StepSection1Done) begin
       section1_in1_q  <= input_q;
       section1_in2_q  <= section1_in1_q;
       section1_out1_q <= section_out;
       section1_out2_q <= section1_out1_q;
+      residue1_q[0]   <= residue;
+      residue2_q[0]   <= residue1_q[0];
     end else if (running_q && step_q == StepSection2Done) begin
       section2_out1_q <= section_out;
       section2_out2_q <= section2_out1_q;
+      residue1_q[1]   <= residue;
+      residue2_q[1]   <= residue1_q[1];
     end
   end
 
