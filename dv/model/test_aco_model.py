@@ -18,7 +18,9 @@ CROSSOVER = 500.0
 LEVEL_CASES = (
     ("linkwitz-riley", 1000.0, 4096, (-9.0, -20.0, -40.0, -60.0)),
     ("butterworth", 1000.0, 4096, (-9.0, -30.0, -60.0)),
-    ("linkwitz-riley", 500.0, 4096, (-9.0, -20.0, -40.0, -55.0)),
+    ("linkwitz-riley", 500.0, 4096, (-9.0, -20.0, -40.0, -60.0)),
+    ("butterworth", 500.0, 4096, (-9.0, -60.0)),
+    ("linkwitz-riley", 250.0, 4096, (-9.0, -40.0, -60.0)),
     ("linkwitz-riley", 500.0, 8192, (-3.0, -30.0)),
 )
 LEVEL_TOLERANCE_DB = 0.1
@@ -229,15 +231,10 @@ def levels(outcome):
                                      ", with an event" if events else ""), "target")
     outcome.figure("tone levels: %d tones, largest difference %.4f dB, largest x_m difference %.2f LSB"
                    % (count, worst, worst_path))
-    outcome.check(worst <= LEVEL_TOLERANCE_DB, "x_m tone levels from 125 Hz to the crossover, down to -60 dB (-55 dB "
-                  "for 500 Hz), within %.1f dB of the double-precision path" % LEVEL_TOLERANCE_DB, "target")
+    outcome.check(worst <= LEVEL_TOLERANCE_DB, "x_m tone levels from 125 Hz to the crossover, down to -60 dB, within "
+                  "%.1f dB of the double-precision path" % LEVEL_TOLERANCE_DB, "target")
     outcome.check(worst_path <= PATH_TOLERANCE, "x_m within %g LSB of the double-precision path sample by sample"
                   % PATH_TOLERANCE)
-
-    # the 20-bit sections of a 500 Hz crossover lose about 0.1 dB at -60 dB, shown but not checked
-    low = [level_error("linkwitz-riley", 500.0, 4096, -60.0, frequency) for frequency in (125.0, 177.0, 200.0)]
-    outcome.figure("500 Hz crossover at -60 dB: level differences %s dB" % ", ".join(
-        "%.3f" % (measured - expected) for measured, expected, _, _ in low))
 
     # the level check must see a gain table that is off by 0.2 dB
     _, sections = crossover()

@@ -156,6 +156,7 @@ class AcoModel:
 
     def clear(self):
         self.filter_state = [0, 0, 0, 0, 0, 0]
+        self.residues = [[0, 0], [0, 0]]
         self.envelope = 0
         self.comb = [0, 0, 0]
         self.integrators = [0, 0, 0]
@@ -196,23 +197,23 @@ class AcoModel:
 
     # sample schedule
 
+    # the rounding residue e = total - 2^16 q of each section returns as 2 e1 - e2
+    def section(self, index, total):
+        e1, e2 = self.residues[index]
+        total += 2 * e1 - e2
+        rounded = (total + (1 << 15)) >> 16
+        self.residues[index] = [total - (rounded << 16), e1]
+        overflow = not -(1 << 19) <= rounded < 1 << 19
+        return saturate(rounded, SAMPLE_W), overflow
+
     def crossover(self, x):
         p1, p2, w1, w2, y1, y2 = self.filter_state
-        overflow = False
         b0, b1, b2, a1, a2 = self.sections[0]
-        total = b0 * x + b1 * p1 + b2 * p2 - a1 * w1 - a2 * w2
-        w = (total + (1 << 15)) >> 16
-        if not -(1 << 19) <= w < 1 << 19:
-            overflow = True
-            w = saturate(w, SAMPLE_W)
+        w, overflow1 = self.section(0, b0 * x + b1 * p1 + b2 * p2 - a1 * w1 - a2 * w2)
         b0, b1, b2, a1, a2 = self.sections[1]
-        total = b0 * w + b1 * w1 + b2 * w2 - a1 * y1 - a2 * y2
-        y = (total + (1 << 15)) >> 16
-        if not -(1 << 19) <= y < 1 << 19:
-            overflow = True
-            y = saturate(y, SAMPLE_W)
+        y, overflow2 = self.section(1, b0 * w + b1 * w1 + b2 * w2 - a1 * y1 - a2 * y2)
         self.filter_state = [x, p1, w, w1, y, y1]
-        return y, overflow
+        return y, overflow1 or overflow2
 
     # a word that was never written is a defect of the fill rule, so it is counted and read as zero
     def delay_line(self, y, filling):
