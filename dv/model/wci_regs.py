@@ -10,7 +10,8 @@ REG_BLOCK_STRIDE = 0x20
 ADDR = {
     "ID": 0x00, "BUILD": 0x04, "CTRL": 0x08, "STATUS": 0x0C, "IRQ_STATUS": 0x10, "IRQ_ENABLE": 0x14,
     "CLEAR": 0x18, "DROP_COUNT": 0x1C, "FRAME_COUNT": 0x20, "SEQUENCE": 0x24, "FAULT": 0x28,
-    "COMPLIANCE": 0x2C, "TELEMETRY": 0x30,
+    "COMPLIANCE": 0x2C, "TELEMETRY": 0x30, "BIL_PHASE": 0x34, "BIL_FREQ": 0x38, "BIL_DISCARD": 0x3C,
+    "BIL_PEER": 0x40, "ACO_STATUS": 0x44,
 }
 CTRL_COMMIT = 1 << 0
 CTRL_SWAP = 1 << 1
@@ -21,11 +22,16 @@ CLEAR_OVERFLOW = 1 << 2
 CLEAR_FAULTS = 1 << 3
 CLEAR_COMPLIANCE = 1 << 4
 CLEAR_TELEMETRY = 1 << 5
+CLEAR_ACOUSTIC = 1 << 6
+
+# blocks laid out by the struct of another name: types file and layout
+SHARED_LAYOUTS = {"aco_section1": ("aco", "aco_section"), "aco_section2": ("aco", "aco_section")}
 
 
-def package_constants(build):
+def package_constants(build, types=""):
     text = open(os.path.join(ROOT, "rtl/pkg/wci_cfg_pkg_%s.sv" % build)).read()
     text += open(os.path.join(ROOT, "rtl/pkg/wci_pkg.sv")).read()
+    text += types
     constants = {}
     for match in re.finditer(r"localparam\s+(?:int unsigned|bit|int)\s+(\w+)\s*=\s*([^;]+);", text):
         name, value = match.groups()
@@ -65,9 +71,10 @@ class RegBlock:
     def __init__(self, name, build):
         self.name = name
         self.index = BLOCKS.index(name)
-        constants = package_constants(build)
-        text = open(os.path.join(ROOT, "rtl/pkg/wci_%s_types.svh" % name)).read()
-        body = re.search(r"typedef struct packed \{(.*?)\}\s*wci_%s_cfg_t;" % name, text, re.S).group(1)
+        source, self.layout_name = SHARED_LAYOUTS.get(name, (name, name))
+        text = open(os.path.join(ROOT, "rtl/pkg/wci_%s_types.svh" % source)).read()
+        constants = package_constants(build, text)
+        body = re.search(r"typedef struct packed \{([^{}]*)\}\s*wci_%s_cfg_t;" % self.layout_name, text).group(1)
         self.fields = []
         for line in body.splitlines():
             line = line.split("//")[0].strip()
@@ -87,7 +94,7 @@ class RegBlock:
             else:
                 raise ValueError("unknown field type %s" % kind)
             self.fields.append((field, width))
-        self.words = int(re.search(r"%s_CFG_WORDS\s*=\s*(\d+)" % name.upper(), text).group(1))
+        self.words = int(re.search(r"%s_CFG_WORDS\s*=\s*(\d+)" % self.layout_name.upper(), text).group(1))
         total = sum(width for _, width in self.fields)
         if total != 32 * self.words:
             raise ValueError("%s block has %d bits for %d words" % (name, total, self.words))
@@ -99,7 +106,7 @@ class RegBlock:
         self.reset = self._parse_reset(text, constants)
 
     def _parse_reset(self, text, constants):
-        body = re.search(r"%s_CFG_RESET\s*=\s*'\{(.*?)\};" % self.name.upper(), text, re.S).group(1)
+        body = re.search(r"%s_CFG_RESET\s*=\s*'\{(.*?)\};" % self.layout_name.upper(), text, re.S).group(1)
         value = 0
         for match in re.finditer(r"(\w+)\s*:\s*([^,]+?)\s*(?:,|$)", body):
             field, literal = match.groups()
@@ -140,7 +147,7 @@ def literal_value(text, width, constants):
     cast = re.match(r"(\d+)'\((.+)\)$", text)
     if cast:
         return int(eval(expression(cast.group(2), constants))) & ((1 << int(cast.group(1))) - 1)
-    sized = re.match(r"(\d+)?'([bdhBDH])([0-9a-fA-F_]+)$", text)
+    sized = re.match(r"(\d+)?'[sS]?([bdhBDH])([0-9a-fA-F_]+)$", text)
     if sized:
         base = {"b": 2, "d": 10, "h": 16}[sized.group(2).lower()]
         return int(sized.group(3).replace("_", ""), base)
