@@ -12,6 +12,9 @@ import wci_regs  # noqa: E402
 
 HEADER = os.path.join(ROOT, "sw", "wci_regs.h")
 
+# layouts whose blocks share one word count and one set of field macros, each field in the low bits of its word
+SHARED_MACROS = {"aco_section": ("WCI_ACO_SECTION_WORDS", "WCI_ACO_%s_WORD", "WCI_ACO_COEF_MASK")}
+
 
 def evaluate(expressions, build, work):
     """Compile a probe that prints every expression through the header and return the values."""
@@ -39,8 +42,19 @@ def package_checks(build):
     checks.append(("WCI_ID_VALUE", int(block_id.replace("_", ""), 16)))
     for name, value in re.findall(r"IRQ_(\w+)\s*= \d+'d(\d+)", pkg):
         checks.append(("WCI_IRQ_%s" % name, 1 << int(value)))
+    checks.append(("WCI_IRQ_ALL", (1 << constants["IRQ_COUNT"]) - 1))
+    for name, value in re.findall(r"REGION_(\w+) = 4'h([0-9A-Fa-f]);", pkg):
+        checks.append(("WCI_TABLE_%s" % name, int(value, 16) << 12))
+    for name, value in re.findall(r"REGION_(\w+) = 2'b([01]{2});", pkg):
+        checks.append(("WCI_TABLE_%s" % name, int(value, 2) << 14))
     for key in ("CHANNEL_COUNT", "ELECTRODE_COUNT", "TREE_COUNT", "TREE_NODES", "STRATEGY_COUNT"):
         checks.append(("WCI_" + key, constants[key]))
+
+    # gain table of the acoustic output
+    aco = open(os.path.join(ROOT, "rtl", "pkg", "wci_aco_types.svh")).read()
+    aco_constants = wci_regs.package_constants(build, aco)
+    checks.append(("WCI_ACO_GAIN_ENTRIES", aco_constants["ACO_GAIN_ENTRIES"]))
+    checks.append(("WCI_ACO_GAIN_MASK", (1 << aco_constants["ACO_GAIN_W"]) - 1))
     return checks
 
 
@@ -75,11 +89,16 @@ def main():
         arrays = []
         for block in register_blocks(build):
             prefix = "WCI_%s_" % block.name.upper()
+            shared = SHARED_MACROS.get(block.layout_name)
             checks.append((prefix + "BASE", block.address(0)))
-            checks.append((prefix + "WORDS", block.words))
+            checks.append((shared[0] if shared else prefix + "WORDS", block.words))
             checks.append(("WCI_BLOCK_ADDR(WCI_BLOCK_%s, 1)" % block.name.upper(), block.address(1)))
             for field, (position, width) in block.layout.items():
                 if field.startswith("reserved"):
+                    continue
+                if shared:
+                    checks.append((shared[1] % field.upper(), position // 32))
+                    checks.append((shared[2], ((1 << width) - 1) << (position % 32)))
                     continue
                 macro = prefix + field.upper()
                 if macro + "_COUNT" in names:
@@ -108,6 +127,12 @@ def main():
                 checks.append(("%s_SHIFT(%d)" % (macro, index), bit % 32))
                 checks.append(("%s_MASK(%d)" % (macro, index), ((1 << element) - 1) << (bit % 32)))
 
+        # an undefined macro would stop the probe from compiling, so it is reported on its own
+        for expression, _ in checks:
+            if re.match(r"\w+", expression).group(0) not in names:
+                print("%s: %s is not defined" % (build, expression))
+                errors += 1
+        checks = [(expression, value) for expression, value in checks if re.match(r"\w+", expression).group(0) in names]
         values = evaluate([expression for expression, _ in checks], build, work)
         for (expression, expected), value in zip(checks, values):
             if value != expected:
