@@ -39,6 +39,8 @@ module wci_gl_reset_tb;
   wire pslverr;
   wire link_data;
   wire link_active;
+  wire rcv_data;
+  wire rcv_en;
   wire irq;
   wire status_asleep;
   wire status_stimulating;
@@ -79,6 +81,8 @@ module wci_gl_reset_tb;
       .bin_active_o        (),
       .bin_strobe_i        (1'b0),
       .bin_data_i          (1'b0),
+      .rcv_data_o          (rcv_data),
+      .rcv_en_o            (rcv_en),
       .irq_o               (irq),
       .status_asleep_o     (status_asleep),
       .status_stimulating_o(status_stimulating),
@@ -114,6 +118,16 @@ module wci_gl_reset_tb;
       check_known("status_stimulating_o", 32'(status_stimulating), 1);
       check_known("status_lockout_o", 32'(status_lockout), 1);
       check_known("status_strategy_o", 32'(status_strategy), 3);
+      check_known("rcv_data_o", 32'(rcv_data), 1);
+      check_known("rcv_en_o", 32'(rcv_en), 1);
+    end
+  end
+
+  // the acoustic output stays off with its reset configuration, and reset takes both pins low at once
+  always @(negedge clk) begin
+    if (checking || !rst_n) begin
+      if (rcv_en !== 1'b0) fail($sformatf("rcv_en_o is %b, expected low", rcv_en));
+      if (rcv_data !== 1'b0) fail($sformatf("rcv_data_o is %b, expected low", rcv_data));
     end
   end
 
