@@ -2311,7 +2311,7 @@ def check_reset_corner(checker, results):
 
 
 UNIT_ORDER = ["u_pdm", "u_fe", "u_fft", "u_env", "u_feat", "u_tree", "u_arb", "u_sel", "u_map", "u_stim", "u_link",
-              "u_bil"]
+              "u_bil", "u_aco"]
 HISTORY_ROW = re.compile(r"u_fft\.u_history\.u_ram\.g_flops\.g_row\[\d+\]\.u_row_gate")
 LINE_PUSHES = {re.compile(r"u_pdm\.g_mic\[\d+\]\.u_hb1\.u_line_gate"): 4,
                re.compile(r"u_pdm\.g_mic\[\d+\]\.u_hb2\.u_line_gate"): 2}
@@ -2557,7 +2557,7 @@ def yosys_gate_flops(build, folder):
     return ungated, gate_bits
 
 
-UNIT_NAMES = ["pdm", "fe", "fft", "env", "feat", "tree", "arb", "sel", "map", "stim", "link"]
+UNIT_NAMES = ["pdm", "fe", "fft", "env", "feat", "tree", "arb", "sel", "map", "stim", "link", "bil", "aco"]
 
 
 def attribute_host_errors(checker, results):
