@@ -15,12 +15,19 @@ module tb_wci_ctl;
       MAP_CFG_WORDS,
       STIM_CFG_WORDS,
       LINK_CFG_WORDS,
-      BIL_CFG_WORDS
+      BIL_CFG_WORDS,
+      ACO_CFG_WORDS,
+      ACO_SECTION_CFG_WORDS,
+      ACO_SECTION_CFG_WORDS
   };
   localparam int unsigned WordCount = CTL_CFG_WORDS + PDM_CFG_WORDS + FE_CFG_WORDS + FFT_CFG_WORDS +
       ENV_CFG_WORDS + FEAT_CFG_WORDS + TREE_CFG_WORDS + ARB_CFG_WORDS + SEL_CFG_WORDS +
-      MAP_CFG_WORDS + STIM_CFG_WORDS + LINK_CFG_WORDS + BIL_CFG_WORDS;
+      MAP_CFG_WORDS + STIM_CFG_WORDS + LINK_CFG_WORDS + BIL_CFG_WORDS + ACO_CFG_WORDS +
+      2 * ACO_SECTION_CFG_WORDS;
   localparam logic [WordCount*32-1:0] ResetWords = {
+    ACO_SECTION_CFG_RESET,
+    ACO_SECTION_CFG_RESET,
+    ACO_CFG_RESET,
     BIL_CFG_RESET,
     LINK_CFG_RESET,
     STIM_CFG_RESET,
@@ -41,6 +48,17 @@ module tb_wci_ctl;
   // build word from the register description
   localparam logic [31:0] BuildLarge = 32'h8816_162E;
   localparam logic [31:0] BuildSmall = 32'h4410_1011;
+
+  // acoustic reset words and status fields from the register description
+  localparam logic [31:0] AcoResetWord0 = 32'h00A4_0600;
+  localparam logic [31:0] AcoResetWord1 = 32'h0000_7FFF;
+  localparam logic [31:0] SectionResetB0 = 32'h0001_0000;
+  localparam int unsigned ClipMax = 65535;
+  localparam int unsigned AcoOverflowBit = 16;
+  localparam int unsigned AcoOverloadBit = 17;
+  localparam int unsigned AcoOutputOnBit = 18;
+  localparam int unsigned AcoSettledBit = 19;
+  localparam int unsigned ClearAcousticBit = 6;
 
   // decoded transfer
   typedef enum int {
@@ -101,6 +119,8 @@ module tb_wci_ctl;
   wci_stim_cfg_t stim_cfg;
   wci_link_cfg_t link_cfg;
   wci_bil_cfg_t bil_cfg;
+  wci_aco_cfg_t aco_cfg;
+  wci_aco_section_cfg_t [1:0] aco_section;
   wci_fft_status_t fft_status;
   wci_tree_status_t tree_status;
   wci_strategy_t strategy = '0;
@@ -113,6 +133,11 @@ module tb_wci_ctl;
   wci_bil_status_t bil_status;
   wci_bil_status_t bil_levels = '0;
   logic discard_event = 1'b0;
+  wci_aco_status_t aco_status;
+  wci_aco_status_t aco_levels = '0;
+  logic clip_directed = 1'b0;
+  logic overflow_directed = 1'b0;
+  logic [2:0] aco_random_q = '0;
   logic [IRQ_COUNT-1:0] directed_events = '0;
   logic [IRQ_COUNT-1:0] random_events_q = '0;
   logic [IRQ_COUNT-1:0] events_in;
@@ -137,6 +162,16 @@ module tb_wci_ctl;
     bil_status.lock_event = events_in[IRQ_BIL_LOCK];
     bil_status.unlock_event = events_in[IRQ_BIL_UNLOCK];
     bil_status.discard_event = discard_event;
+
+    // the small build has no acoustic unit, so its status stays zero
+    aco_status = '0;
+    if (HAS_ACOUSTIC) begin
+      aco_status.output_on = aco_levels.output_on;
+      aco_status.settled = aco_levels.settled;
+      aco_status.clip_event = clip_directed | aco_random_q[0];
+      aco_status.overflow_event = overflow_directed | aco_random_q[1];
+      aco_status.overload_event = events_in[IRQ_ACO_OVERLOAD] | aco_random_q[2];
+    end
   end
   logic irq;
   wci_status_t status;
@@ -184,12 +219,15 @@ module tb_wci_ctl;
       .stim_cfg_o   (stim_cfg),
       .link_cfg_o   (link_cfg),
       .bil_cfg_o    (bil_cfg),
+      .aco_cfg_o    (aco_cfg),
+      .aco_section_o(aco_section),
       .fft_status_i (fft_status),
       .tree_status_i(tree_status),
       .strategy_i   (strategy),
       .stim_status_i(stim_status),
       .link_status_i(link_status),
       .bil_status_i (bil_status),
+      .aco_status_i (aco_status),
       .irq_o        (irq),
       .status_o     (status)
   );
@@ -228,11 +266,11 @@ module tb_wci_ctl;
     result.read_only = 1'b0;
     word_addr = int'(addr) & 'hFFFC;
     if (addr[15:12] == 0) begin
-      if (word_addr <= 'h40) begin
+      if (word_addr <= 'h44) begin
         result.kind = KIND_LIVE;
         result.index = word_addr;
         result.read_only = word_addr inside {'h00, 'h04, 'h0C, 'h1C, 'h20, 'h24, 'h28, 'h2C, 'h30,
-                                             'h34, 'h38, 'h3C, 'h40};
+                                             'h34, 'h38, 'h3C, 'h40, 'h44};
       end else if (word_addr >= 'h100 && word_addr < 'h100 + 'h20 * BLOCK_COUNT) begin
         int block = (word_addr - 'h100) / 'h20;
         int word = (word_addr % 'h20) / 4;
@@ -249,6 +287,7 @@ module tb_wci_ctl;
         4'h3: result.unit = UNIT_MAP;
         4'h4: result.unit = UNIT_STIM;
         4'h5: result.unit = UNIT_LINK;
+        4'h6: result.unit = UNIT_ACO;
         4'h8, 4'h9, 4'hA, 4'hB: result.unit = UNIT_TREE;
         default: result.kind = KIND_NONE;
       endcase
@@ -270,9 +309,15 @@ module tb_wci_ctl;
     return {4'(unit), 4'h5, 12'(addr), 12'hA5C};
   endfunction
 
+  // the gain table has 32 entries, and the small build answers every acoustic access with an error
+  function automatic bit table_error(int unit, logic [11:0] addr);
+    if (unit == UNIT_ACO) return !HAS_ACOUSTIC || addr >= ACO_GAIN_ENTRIES;
+    return addr >= TableLimit;
+  endfunction
+
   for (genvar unit = 0; unit < UNIT_COUNT; unit++) begin : g_fake
     if (unit == UNIT_ENV || unit == UNIT_SEL || unit == UNIT_MAP || unit == UNIT_STIM ||
-        unit == UNIT_LINK || unit == UNIT_TREE) begin : g_owner
+        unit == UNIT_LINK || unit == UNIT_TREE || unit == UNIT_ACO) begin : g_owner
       int waited = 0;
       bit seen = 0;
       wci_cfg_req_t first;
@@ -292,9 +337,9 @@ module tb_wci_ctl;
           end
           if (waited >= latency[unit]) begin
             response_next.ack   = 1'b1;
-            response_next.error = cfg_req[unit].addr >= TableLimit;
+            response_next.error = table_error(unit, cfg_req[unit].addr);
             response_next.rdata = {20'hBAD00, cfg_req[unit].addr};
-            if (cfg_req[unit].addr < TableLimit) begin
+            if (!response_next.error) begin
               if (cfg_req[unit].write) begin
                 table_memory[unit][cfg_req[unit].addr] = cfg_req[unit].wdata;
               end else begin
@@ -339,6 +384,9 @@ module tb_wci_ctl;
   logic [IRQ_COUNT-1:0] irq_m, irq_enable_m;
   bit irq_expected;
   int drop_m, frame_count_m, telemetry_m, discard_m;
+  int clip_m;
+  bit aco_overflow_m, aco_overload_m;
+  int clears_with_event;
   logic [4:0] electrode_m;
   wci_command_t command_m;
   bit in_transfer;
@@ -401,6 +449,9 @@ module tb_wci_ctl;
     frame_count_m = 0;
     telemetry_m = 0;
     discard_m = 0;
+    clip_m = 0;
+    aco_overflow_m = 0;
+    aco_overload_m = 0;
     c_m = 0;
     period_m = 0;
     repeated_m = 0;
@@ -461,6 +512,13 @@ module tb_wci_ctl;
         value[27:24] = bil_status.peer.status;
         value[31]    = bil_status.peer.valid;
       end
+      'h44: begin
+        value[15:0] = 16'(clip_m);
+        value[AcoOverflowBit] = aco_overflow_m;
+        value[AcoOverloadBit] = aco_overload_m;
+        value[AcoOutputOnBit] = aco_status.output_on;
+        value[AcoSettledBit] = aco_status.settled;
+      end
       default: value = '0;
     endcase
     return value;
@@ -468,6 +526,8 @@ module tb_wci_ctl;
 
   logic [(WordCount-1)*32-1:0] unit_cfg;
   assign unit_cfg = {
+    aco_section,
+    aco_cfg,
     bil_cfg,
     link_cfg,
     stim_cfg,
@@ -501,6 +561,7 @@ module tb_wci_ctl;
       automatic bit slot_frame;
       automatic bit complete;
       automatic bit commit_write = 0;
+      automatic bit clear_acoustic = 0;
       automatic logic [IRQ_COUNT-1:0] irq_clear = '0;
       automatic logic [IRQ_COUNT-1:0] events;
       automatic logic [31:0] old_shadow[WordCount];
@@ -634,7 +695,7 @@ module tb_wci_ctl;
             end else begin
               expected_access  = latency[transfer.unit] + 3;
               expected_request = 1;
-              expected_error   = table_word(paddr) >= TableLimit;
+              expected_error   = table_error(transfer.unit, table_word(paddr));
               if (!pwrite && !expected_error) begin
                 expected_rdata = table_m[transfer.unit].exists(table_word(paddr)) ?
                     table_m[transfer.unit][table_word(paddr)] :
@@ -693,6 +754,7 @@ module tb_wci_ctl;
                   command_next.clear_faults = pwdata[3];
                   command_next.clear_compliance = pwdata[4];
                   command_next.clear_telemetry = pwdata[5];
+                  clear_acoustic = pwdata[ClearAcousticBit];
                 end
               end
               default: ;
@@ -738,12 +800,26 @@ module tb_wci_ctl;
       events[IRQ_BIL_MISMATCH] = bil_status.mismatch_event;
       events[IRQ_BIL_LOCK] = bil_status.lock_event;
       events[IRQ_BIL_UNLOCK] = bil_status.unlock_event;
+      events[IRQ_ACO_OVERLOAD] = aco_status.overload_event;
       irq_m = (irq_m & ~irq_clear) | events;
       irq_expected = |(irq_m & irq_enable_m);
       if (link_status.drop_event && drop_m < 65535) drop_m++;
       if (link_status.telemetry_event) telemetry_m = (telemetry_m + 1) % 65536;
       if (frame_start) frame_count_m++;
       if (bil_status.discard_event && discard_m < 65535) discard_m++;
+
+      // acoustic count and sticky bits, an event in the cycle of the clear is kept
+      if (clear_acoustic) begin
+        clip_m = 0;
+        aco_overflow_m = 0;
+        aco_overload_m = 0;
+        if (aco_status.clip_event || aco_status.overflow_event || aco_status.overload_event) begin
+          clears_with_event++;
+        end
+      end
+      if (aco_status.clip_event && clip_m < ClipMax) clip_m++;
+      if (aco_status.overflow_event) aco_overflow_m = 1;
+      if (aco_status.overload_event) aco_overload_m = 1;
 
       // coarse step: k sample periods before the first boundary not yet decided, which is the
       // boundary after next from c = 511 of a boundary period on
@@ -956,6 +1032,7 @@ module tb_wci_ctl;
 
   // unit status and events
   bit random_events = 0;
+  bit random_aco = 0;
   bit random_steer = 0;
   always @(posedge clk) begin
     #1;
@@ -968,6 +1045,11 @@ module tb_wci_ctl;
     for (int i = 0; i < int'(IRQ_COUNT); i++) begin
       random_events_q[i] <= random_events && $urandom_range(99) == 0;
     end
+    aco_random_q[0] <= (random_events && $urandom_range(99) == 0) ||
+        (random_aco && $urandom_range(2) == 0);
+    aco_random_q[1] <= (random_events && $urandom_range(99) == 0) ||
+        (random_aco && $urandom_range(15) == 0);
+    aco_random_q[2] <= random_aco && $urandom_range(15) == 0;
   end
 
   task automatic randomize_status();
@@ -986,6 +1068,42 @@ module tb_wci_ctl;
     bil_levels.phase_error = 18'($urandom);
     bil_levels.freq = 18'($urandom);
     bil_levels.peer = wci_bil_peer_t'($urandom);
+    aco_levels.output_on = 1'($urandom);
+    aco_levels.settled = 1'($urandom);
+  endtask
+
+  task automatic pulse_aco(bit clip, bit overflow, bit overload);
+    clip_directed = clip;
+    overflow_directed = overflow;
+    directed_events[IRQ_ACO_OVERLOAD] = overload;
+    next_cycle();
+    clip_directed = 0;
+    overflow_directed = 0;
+    directed_events = '0;
+  endtask
+
+  // a CLEAR write of the acoustic bit whose final edge meets the given events
+  task automatic clear_with_events(bit clip, bit overflow, bit overload);
+    next_cycle();
+    psel = 1;
+    penable = 0;
+    pwrite = 1;
+    paddr = ADDR_CLEAR;
+    pwdata = 32'(1 << ClearAcousticBit);
+    pstrb = 4'hF;
+    next_cycle();
+    penable = 1;
+    clip_directed = clip;
+    overflow_directed = overflow;
+    directed_events[IRQ_ACO_OVERLOAD] = overload;
+    @(negedge clk);
+    `CHECK(pready, "CLEAR write waited");
+    next_cycle();
+    psel = 0;
+    penable = 0;
+    clip_directed = 0;
+    overflow_directed = 0;
+    directed_events = '0;
   endtask
 
   function automatic logic [15:0] block_addr(int block, int word);
@@ -1052,6 +1170,7 @@ module tb_wci_ctl;
 
   logic [31:0] value;
   int seed;
+  int clears_before;
 
   initial begin
     seed = 1;
@@ -1062,6 +1181,7 @@ module tb_wci_ctl;
     latency[UNIT_STIM] = 2;
     latency[UNIT_LINK] = 5;
     latency[UNIT_TREE] = 20;
+    latency[UNIT_ACO]  = 0;
 
     // access in the first cycle after reset
     repeat (5) next_cycle();
@@ -1080,7 +1200,7 @@ module tb_wci_ctl;
 
     // reset values of every register
     randomize_status();
-    for (int a = 0; a <= 'h40; a += 4) read32(16'(a), value);
+    for (int a = 0; a <= 'h44; a += 4) read32(16'(a), value);
     read32(ADDR_BUILD, value);
     `CHECK(value == (BUILD_SMALL ? BuildSmall : BuildLarge), "BUILD");
     read32(block_addr(BLOCK_CTL, 0), value);
@@ -1088,6 +1208,27 @@ module tb_wci_ctl;
     for (int b = 0; b < BLOCK_COUNT; b++) begin
       for (int k = 0; k < int'(BlockSizes[b]); k++) read32(block_addr(b, k), value);
     end
+
+    // acoustic blocks and their committed outputs after reset
+    read32(block_addr(BLOCK_ACO, 0), value);
+    `CHECK(value == AcoResetWord0, $sformatf("ACO word 0 reset value %h", value));
+    read32(block_addr(BLOCK_ACO, 1), value);
+    `CHECK(value == AcoResetWord1, $sformatf("ACO word 1 reset value %h", value));
+    `CHECK(!aco_cfg.enable && aco_cfg.fade_shift == 6 && aco_cfg.attack_shift == 4 &&
+           aco_cfg.release_shift == 10 && aco_cfg.delay == 0 && aco_cfg.ceiling == 15'd32767,
+           "aco_cfg_o after reset");
+    for (int section = 0; section < 2; section++) begin
+      for (int k = 0; k < int'(ACO_SECTION_CFG_WORDS); k++) begin
+        read32(block_addr(int'(BLOCK_ACO_SECTION1) + section, k), value);
+        `CHECK(value == (k == 0 ? SectionResetB0 : 32'd0), $sformatf(
+               "ACO_SECTION%0d word %0d reset value %h", section + 1, k, value));
+      end
+      `CHECK(aco_section[section].b0 == 18'sd65536 && aco_section[section].b1 == 0 &&
+             aco_section[section].b2 == 0 && aco_section[section].a1 == 0 &&
+             aco_section[section].a2 == 0, $sformatf("aco_section_o[%0d] after reset", section));
+    end
+    read32(ADDR_ACO_STATUS, value);
+    `CHECK(value[17:0] == 0, "ACO_STATUS count and sticky bits after reset");
 
     // status sources
     repeat (20) begin
@@ -1122,21 +1263,27 @@ module tb_wci_ctl;
     randomize_status();
 
     // error responses
-    expect_error(0, 16'h0044);
+    expect_error(0, 16'h0048);
     expect_error(0, 16'h00FC);
     expect_error(1, 16'h0040);
-    expect_error(0, 16'h02A0);
+    expect_error(1, ADDR_ACO_STATUS);
+    expect_error(0, 16'h0100 + 16'(BLOCK_COUNT * 'h20));
     expect_error(0, 16'h0FFC);
     expect_error(1, block_addr(BLOCK_CTL, 1));
     expect_error(0, block_addr(BLOCK_FFT, 1));
     expect_error(0, block_addr(BLOCK_STIM, int'(STIM_CFG_WORDS)));
     expect_error(0, block_addr(BLOCK_LINK, 7));
-    expect_error(0, 16'h6000);
+    expect_error(0, block_addr(BLOCK_ACO, int'(ACO_CFG_WORDS)));
+    expect_error(1, block_addr(BLOCK_ACO_SECTION2, int'(ACO_SECTION_CFG_WORDS)));
+    if (HAS_ACOUSTIC) expect_error(0, 16'h6000 | 16'(ACO_GAIN_ENTRIES << 2));
+    else expect_error(0, 16'h6000);
+    expect_error(1, 16'h6004, 4'h7);
     expect_error(1, 16'h7004);
     expect_error(0, 16'hC000);
     expect_error(1, 16'hF0F0);
-    for (int a = 0; a <= 'h40; a += 4) begin
-      if (a inside {'h00, 'h04, 'h0C, 'h1C, 'h20, 'h24, 'h28, 'h2C, 'h30, 'h34, 'h38, 'h3C, 'h40}) begin
+    for (int a = 0; a <= 'h44; a += 4) begin
+      if (a inside {'h00, 'h04, 'h0C, 'h1C, 'h20, 'h24, 'h28, 'h2C, 'h30, 'h34, 'h38, 'h3C, 'h40, 'h44})
+      begin
         expect_error(1, 16'(a));
         read32(16'(a), value);
       end
@@ -1188,6 +1335,12 @@ module tb_wci_ctl;
     read32(16'h8120, value);
     `CHECK(value == 32'hFEED_F00D, "tree table read back");
     `CHECK(table_memory[UNIT_TREE][12'h048] == 32'hFEED_F00D, "tree word address");
+    if (HAS_ACOUSTIC) begin
+      write32(16'h607C, 32'h0000_2000);
+      `CHECK(table_memory[UNIT_ACO][12'h01F] == 32'h0000_2000, "gain table word address");
+      read32(16'h607C, value);
+      `CHECK(value == 32'h0000_2000, "gain table read back");
+    end
 
     // commit applied at the boundary, not before
     for (int w = 0; w < 4; w++) begin
@@ -1202,6 +1355,21 @@ module tb_wci_ctl;
       read32(ADDR_CTRL, value);
       `CHECK(value[0] == 0, "commit pending after the boundary");
     end
+
+    // acoustic fields reach aco_cfg_o and aco_section_o with the commit
+    write32(block_addr(BLOCK_ACO, 0), {8'd200, 4'd5, 4'd2, 4'd0, 4'd3, 7'd0, 1'b1});
+    write32(block_addr(BLOCK_ACO, 1), 32'd1000);
+    write32(block_addr(BLOCK_ACO_SECTION1, 1), 32'h0003_FFFD);
+    write32(block_addr(BLOCK_ACO_SECTION2, 0), 32'h0000_C000);
+    write32(block_addr(BLOCK_ACO_SECTION2, 4), 32'h0002_ABCD);
+    write32(ADDR_CTRL, 32'h1);
+    wait_cycle(next_boundary_cycle() + 1);
+    `CHECK(aco_cfg.enable && aco_cfg.fade_shift == 3 && aco_cfg.attack_shift == 2 &&
+           aco_cfg.release_shift == 5 && aco_cfg.delay == 200 && aco_cfg.ceiling == 1000,
+           "aco_cfg_o fields after the commit");
+    `CHECK(aco_section[0].b1 == -18'sd3, "aco_section_o[0].b1 after the commit");
+    `CHECK(aco_section[1].b0 == 18'sd49152 && aco_section[1].a2 == -18'sd87091,
+           "aco_section_o[1] after the commit");
 
     // write whose final edge is the commit edge stays in the shadow
     begin
@@ -1281,6 +1449,7 @@ module tb_wci_ctl;
     // clear and event in the same cycle
     write32(ADDR_IRQ_ENABLE, 32'(IrqAll));
     for (int bit_index = 0; bit_index < int'(IRQ_COUNT); bit_index++) begin
+      if (!HAS_ACOUSTIC && bit_index == int'(IRQ_ACO_OVERLOAD)) continue;
       write32(ADDR_IRQ_STATUS, 32'(IrqAll));
       next_cycle();
       directed_events[bit_index] = 1;
@@ -1342,8 +1511,8 @@ module tb_wci_ctl;
     repeat (300) begin
       automatic logic [15:0] addr;
       automatic int choice = $urandom_range(9);
-      if (choice < 4) addr = 16'($urandom_range(16'h44));
-      else if (choice < 7) addr = 16'h100 + 16'($urandom_range(16'h1A0));
+      if (choice < 4) addr = 16'($urandom_range(16'h48));
+      else if (choice < 7) addr = 16'h100 + 16'($urandom_range(BLOCK_COUNT * 'h20));
       else addr = 16'($urandom);
       if (addr == ADDR_CTRL && $urandom_range(1) == 0) addr = block_addr(BLOCK_CTL, 0);
       if ($urandom_range(7) == 0) begin
@@ -1386,6 +1555,109 @@ module tb_wci_ctl;
     discard_event = 0;
     read32(ADDR_BIL_DISCARD, value);
     `CHECK(value == 32'hFFFF, $sformatf("BIL_DISCARD %h does not saturate", value));
+
+    // acoustic status, which stays zero without the unit
+    write32(ADDR_IRQ_STATUS, 32'(IrqAll));
+    write32(ADDR_CLEAR, 32'(1 << ClearAcousticBit));
+    read32(ADDR_ACO_STATUS, value);
+    `CHECK(value[17:0] == 0, "ACO_STATUS count and sticky bits after a clear");
+    if (!HAS_ACOUSTIC) begin
+      repeat (20) begin
+        write32(ADDR_CLEAR, $urandom, 4'($urandom));
+        read32(ADDR_ACO_STATUS, value);
+        `CHECK(value == 0, $sformatf("ACO_STATUS %h in the small build", value));
+      end
+    end else begin
+      // count, sticky bits and levels
+      aco_levels = '0;
+      repeat (5) begin
+        pulse_aco(1, 0, 0);
+        next_cycle();
+      end
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'd5, $sformatf("ACO_STATUS %h after 5 clip events", value));
+      pulse_aco(0, 1, 0);
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'h0001_0005, $sformatf("ACO_STATUS %h after an overflow event", value));
+      read32(ADDR_IRQ_STATUS, value);
+      `CHECK(value == 0, "an overflow event raised an interrupt");
+      pulse_aco(0, 0, 1);
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'h0003_0005, $sformatf("ACO_STATUS %h after an overload event", value));
+      read32(ADDR_IRQ_STATUS, value);
+      `CHECK(value == 32'(1 << IRQ_ACO_OVERLOAD), "overload event did not set IRQ bit 11");
+      aco_levels.output_on = 1;
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'h0007_0005, "ACO_STATUS.OUTPUT_ON");
+      aco_levels.output_on = 0;
+      aco_levels.settled = 1;
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'h000B_0005, "ACO_STATUS.SETTLED");
+
+      // other clears, and the acoustic clear with byte 0 not strobed, leave the state
+      write32(ADDR_IRQ_STATUS, 32'(IrqAll));
+      write32(ADDR_CLEAR, 32'h0000_003F);
+      write32(ADDR_CLEAR, 32'(1 << ClearAcousticBit), 4'hE);
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'h000B_0005, $sformatf("ACO_STATUS %h after other clears", value));
+      pulse_aco(0, 0, 1);
+      write32(ADDR_CLEAR, 32'(1 << ClearAcousticBit));
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'h0008_0000, $sformatf("ACO_STATUS %h after the acoustic clear", value));
+      read32(ADDR_IRQ_STATUS, value);
+      `CHECK(value == 32'(1 << IRQ_ACO_OVERLOAD), "the acoustic clear reached IRQ_STATUS");
+      write32(ADDR_IRQ_STATUS, 32'(IrqAll));
+      aco_levels = '0;
+
+      // events in the cycle of the clear count after it, singly and together
+      for (int which = 0; which < 4; which++) begin
+        automatic bit clip = which == 0 || which == 3;
+        automatic bit overflow = which == 1 || which == 3;
+        automatic bit overload = which == 2 || which == 3;
+        repeat (3) pulse_aco(1, 1, 1);
+        clear_with_events(clip, overflow, overload);
+        read32(ADDR_ACO_STATUS, value);
+        `CHECK(value == {14'd0, overload, overflow, 15'd0, clip}, $sformatf(
+               "ACO_STATUS %h after a clear with clip %0d, overflow %0d, overload %0d",
+               value, clip, overflow, overload));
+      end
+      write32(ADDR_IRQ_STATUS, 32'(IrqAll));
+
+      // the clip count saturates and restarts at one with a clear in an event cycle
+      write32(ADDR_CLEAR, 32'(1 << ClearAcousticBit));
+      clip_directed = 1;
+      repeat (65534) next_cycle();
+      clip_directed = 0;
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'hFFFE, $sformatf("ACO_STATUS %h after 65534 clip events", value));
+      repeat (3) pulse_aco(1, 0, 0);
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'hFFFF, $sformatf("ACO_STATUS %h does not saturate", value));
+      clear_with_events(1, 0, 0);
+      read32(ADDR_ACO_STATUS, value);
+      `CHECK(value == 32'h1, $sformatf("ACO_STATUS %h after a clear of the saturated count", value));
+
+      // random events against random clears and reads
+      clears_before = clears_with_event;
+      random_aco = 1;
+      repeat (600) begin
+        aco_levels.output_on = 1'($urandom);
+        aco_levels.settled = 1'($urandom);
+        case ($urandom_range(3))
+          0: write32(ADDR_CLEAR, 32'($urandom_range(3) != 0) << ClearAcousticBit |
+                     32'($urandom_range(63)), 4'($urandom));
+          1: write32(ADDR_IRQ_STATUS, $urandom);
+          default: read32(ADDR_ACO_STATUS, value);
+        endcase
+        read32($urandom_range(1) ? ADDR_ACO_STATUS : ADDR_IRQ_STATUS, value);
+        repeat ($urandom_range(40)) next_cycle();
+      end
+      random_aco = 0;
+      `CHECK(clears_with_event - clears_before > 10, $sformatf(
+             "only %0d random acoustic clears met an event", clears_with_event - clears_before));
+      $display("acoustic: %0d random clears met an event", clears_with_event - clears_before);
+      aco_levels = '0;
+    end
 
     // commands
     repeat (50) begin
