@@ -71,7 +71,7 @@ class RegBlock:
     def __init__(self, name, build):
         self.name = name
         self.index = BLOCKS.index(name)
-        source, self.layout_name = SHARED_LAYOUTS.get(name, (name, name))
+        source = SHARED_LAYOUTS.get(name, (name, name))[0]
         text = open(os.path.join(ROOT, "rtl/pkg/wci_%s_types.svh" % source)).read()
         constants = package_constants(build, text)
         body = re.search(r"typedef struct packed \{([^{}]*)\}\s*wci_%s_cfg_t;" % self.layout_name, text).group(1)
@@ -104,6 +104,10 @@ class RegBlock:
             position -= width
             self.layout[field] = (position, width)
         self.reset = self._parse_reset(text, constants)
+
+    @property
+    def layout_name(self):
+        return SHARED_LAYOUTS.get(self.name, (self.name, self.name))[1]
 
     def _parse_reset(self, text, constants):
         body = re.search(r"%s_CFG_RESET\s*=\s*'\{(.*?)\};" % self.layout_name.upper(), text, re.S).group(1)
