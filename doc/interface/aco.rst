@@ -39,7 +39,7 @@ The unit sees the committed copies of three register blocks, which change only i
 cycle. All of them are read in the handover cycle of a sample (see Timing), so a committed value applies
 from the first sample handed over after its commit.
 
-Block ACO (block 13, APB address 0x01A0, two words):
+Block ACO (block 13, APB address 0x02A0, two words):
 
 ==== ====== ============= ====== ==============================================================
 word bits   name          reset  meaning
@@ -52,7 +52,7 @@ word bits   name          reset  meaning
 1    14:0   CEILING       32767  C, output ceiling
 ==== ====== ============= ====== ==============================================================
 
-Blocks ACO_SECTION1 (block 14, 0x01C0) and ACO_SECTION2 (block 15, 0x01E0), five words each:
+Blocks ACO_SECTION1 (block 14, 0x02C0) and ACO_SECTION2 (block 15, 0x02E0), five words each:
 
 ==== ====== ===== ===========================================
 word bits   name  reset
@@ -117,16 +117,24 @@ Crossover
 ~~~~~~~~~
 
 Two direct-form-I biquads in cascade. Section 1 maps x to w and section 2 maps w to y. A section with
-input p, output q, states p1, p2, q1, q2 (20 bits) and coefficients b0, b1, b2, a1, a2 computes
+input p, output q, states p1, p2, q1, q2 (20 bits), rounding residues e1, e2 (16 bits) and coefficients
+b0, b1, b2, a1, a2 computes
 
 .. code-block:: text
 
-   acc = b0 p + b1 p1 + b2 p2 - a1 q1 - a2 q2
-   q   = sat20((acc + 2^15) >> 16)
-   p2 = p1, p1 = p, q2 = q1, q1 = q
+   acc = b0 p + b1 p1 + b2 p2 - a1 q1 - a2 q2 + 2 e1 - e2
+   r   = (acc + 2^15) >> 16
+   q   = sat20(r)
+   e   = acc - 2^16 r                      (-2^15 <= e < 2^15)
+   p2 = p1, p1 = p, q2 = q1, q1 = q, e2 = e1, e1 = e
 
 An output whose value before sat20 lies outside the 20-bit range raises ``overflow_event``. The input
 states of section 2 are the output states of section 1 (w1, w2).
+
+The residues feed the rounding error of each section back with the zeros of (1 - z^-1)^2. The poles of a
+crossover between 250 Hz and 1.5 kHz lie close to z = 1, where the plain rounding of a direct-form-I
+section is amplified by about 40 dB and shifts tone levels at -60 dB by tenths of a dB. With the
+feedback the rounding noise is shaped away from the passband, which needs no product.
 
 Delay line
 ~~~~~~~~~~
@@ -260,8 +268,8 @@ bit, is
    delay = (T - H) + 200 cycles                          for D = 0
    delay = (T - H) + 200 cycles + D sample periods       in general (4000 D cycles without corrections)
 
-and the bit appears on ``rcv_data_o`` one cycle later. For a handover at c = 80, T is at c = 125 and the
-delay is 245 cycles plus D sample periods. The delay is never more than 275 cycles plus D sample periods.
+and the bit appears on ``rcv_data_o`` one cycle later. wci_fe hands the sample over at c = 51, so T is at
+c = 125 and the delay is 274 cycles plus D sample periods.
 
 Enable, fill and fades
 ----------------------
@@ -273,7 +281,7 @@ fill began, and f the flush samples.
 A change is pending when the committed DELAY or a coefficient of either section differs from the
 applied copy, or when a table swap is pending. A load copies DELAY and both sections' coefficients from
 the committed blocks and the pending gain table to the active copy, all at once. A clear sets the
-section states, the envelope, the comb registers, the CIC integrators and the modulator integrators to
+section states and residues, the envelope, the comb registers, the CIC integrators and the modulator integrators to
 zero.
 
 In each handover cycle the unit first reads ENABLE and the pending change, in the state left by the
