@@ -34,5 +34,6 @@ rtl/pkg/wci_map_types.svh rtl/pkg/wci_map_types.svh
 rtl/pkg/wci_stim_types.svh rtl/pkg/wci_stim_types.svh
 rtl/pkg/wci_link_types.svh rtl/pkg/wci_link_types.svh
 rtl/pkg/wci_bil_types.svh rtl/pkg/wci_bil_types.svh
+rtl/pkg/wci_aco_types.svh rtl/pkg/wci_aco_types.svh
 rtl/arb/wci_arb.sv rtl/arb/wci_arb.sv
 dv/formal/wci_arb_formal.sv dv/formal/wci_arb_formal.sv

@@ -35,5 +35,6 @@ rtl/pkg/wci_map_types.svh rtl/pkg/wci_map_types.svh
 rtl/pkg/wci_stim_types.svh rtl/pkg/wci_stim_types.svh
 rtl/pkg/wci_link_types.svh rtl/pkg/wci_link_types.svh
 rtl/pkg/wci_bil_types.svh rtl/pkg/wci_bil_types.svh
+rtl/pkg/wci_aco_types.svh rtl/pkg/wci_aco_types.svh
 rtl/bil/wci_bil.sv rtl/bil/wci_bil.sv
 dv/formal/wci_bil_formal.sv dv/formal/wci_bil_formal.sv

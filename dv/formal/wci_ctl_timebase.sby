@@ -35,5 +35,6 @@ rtl/pkg/wci_map_types.svh rtl/pkg/wci_map_types.svh
 rtl/pkg/wci_stim_types.svh rtl/pkg/wci_stim_types.svh
 rtl/pkg/wci_link_types.svh rtl/pkg/wci_link_types.svh
 rtl/pkg/wci_bil_types.svh rtl/pkg/wci_bil_types.svh
+rtl/pkg/wci_aco_types.svh rtl/pkg/wci_aco_types.svh
 rtl/ctl/wci_ctl_timebase.sv rtl/ctl/wci_ctl_timebase.sv
 dv/formal/wci_ctl_timebase_formal.sv dv/formal/wci_ctl_timebase_formal.sv

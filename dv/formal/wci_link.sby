@@ -35,6 +35,7 @@ rtl/pkg/wci_map_types.svh rtl/pkg/wci_map_types.svh
 rtl/pkg/wci_stim_types.svh rtl/pkg/wci_stim_types.svh
 rtl/pkg/wci_link_types.svh rtl/pkg/wci_link_types.svh
 rtl/pkg/wci_bil_types.svh rtl/pkg/wci_bil_types.svh
+rtl/pkg/wci_aco_types.svh rtl/pkg/wci_aco_types.svh
 rtl/link/wci_link_telemetry.sv rtl/link/wci_link_telemetry.sv
 rtl/link/wci_link.sv rtl/link/wci_link.sv
 dv/formal/wci_link_formal.sv dv/formal/wci_link_formal.sv

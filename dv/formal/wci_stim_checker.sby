@@ -35,6 +35,7 @@ rtl/pkg/wci_map_types.svh rtl/pkg/wci_map_types.svh
 rtl/pkg/wci_stim_types.svh rtl/pkg/wci_stim_types.svh
 rtl/pkg/wci_link_types.svh rtl/pkg/wci_link_types.svh
 rtl/pkg/wci_bil_types.svh rtl/pkg/wci_bil_types.svh
+rtl/pkg/wci_aco_types.svh rtl/pkg/wci_aco_types.svh
 rtl/lib/wci_mul.sv rtl/lib/wci_mul.sv
 rtl/stim/wci_stim_divider.sv rtl/stim/wci_stim_divider.sv
 rtl/stim/wci_stim_fifo.sv rtl/stim/wci_stim_fifo.sv

@@ -13,17 +13,17 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
  | CIC, DA   |   | beam,  |   | window, |   | power,  |   | framer,    |   | APB,    |
  | halfband, |   | AGC,   |   | 7-stage |   | bands,  |   | telemetry  |   | ticks,  |
  | TDM, mix  |   | wake   |   | engine  |   | log, NR |   +-----^------+   | gates,  |
- +-----------+   +---+----+   +---------+   +-+-----+-+         | records  | sleep,  |
-                     | samples                |     |      +----+------+   | irq     |
-                     v                        |     v      | wci_stim  |   +---------+
-                +----+-----+  channel records |  +--+-----+| timers,   |
-                | wci_sel  |<-----------------+  |wci_feat|| checker   |
-                | n-of-m,  |                     +--+-----++-----^-----+
-                | ZC, mask |                        | bit planes | electrode, code
-                +----+-----+                     +--v------+ +---+-------+
-                     | selected channels         |wci_tree | | wci_map   |
-                     +-------------------------->| wci_arb | | LGF, T/C, |
-                                      strategy   +----+----+ | crossfade |
+ +-----------+   +-+-+----+   +---------+   +-+-----+-+         | records  | sleep,  |
+ +-----------+     | | samples                |     |      +----+------+   | irq     |
+ | wci_aco   |<----+ v                        |     v      | wci_stim  |   +---------+
+ | crossover,|  +----+-----+  channel records |  +--+-----+| timers,   |
+ | delay,    |  | wci_sel  |<-----------------+  |wci_feat|| checker   |
+ | gain, CIC,|  | n-of-m,  |                     +--+-----++-----^-----+
+ | sigma-    |  | ZC, mask |                        | bit planes | electrode, code
+ | delta     |  +----+-----+                     +--v------+ +---+-------+
+ +-----+-----+       | selected channels         |wci_tree | | wci_map   |
+       v             +-------------------------->| wci_arb | | LGF, T/C, |
+     rcv_*                            strategy   +----+----+ | crossfade |
                                                       +----->+-----------+
 ```
 
@@ -56,6 +56,13 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
   loop with shift gains freezes its integral while saturated, lock waits for an error that is both
   small and settled, a holdover runs on the integral alone, and lock, holdover, loss, role conflict and
   hop mismatch have status bits and interrupts. With the role off the unit gets no clock edge.
+- Hybrid acoustic output (wci_aco, large build): the front microphone plus the accessory term through a
+  fourth-order crossover low-pass of two direct-form-I biquads with residue feedback, an alignment delay
+  of 0 to 255 samples in a 256 x 16 SRAM, a log-domain level detector with a 32-entry interpolated gain
+  table for expansion, compression and limiting, an output ceiling with a clip count, fades of 2^n samples
+  around every enable and setting change, a third-order CIC interpolator by 80 and a second-order one-bit
+  sigma-delta modulator with bounded integrators on `rcv_data_o`, with `rcv_en_o` for the receiver driver.
+  It runs while the analysis path sleeps and gets no clock edge while it is off.
 - APB4 registers with shadow copies and a commit at the frame boundary, double-buffered tables, one
   clock gate per unit, sleep on silence and one interrupt.
 - Two builds from one RTL: large (`rtl/wci_large.f`) and small (`rtl/wci_small.f`, one microphone,
