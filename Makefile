@@ -223,6 +223,7 @@ COVERAGE_RUNS := \
 	$(foreach build,$(BUILDS),$(foreach case,$(LINK_CASES),test-link:link/$(build)/$(case).dat)) \
 	$(foreach build,$(BUILDS),$(foreach case,$(STIM_CASES),test-stim:stim/$(build)/$(case).dat)) \
 	$(foreach build,$(BUILDS),$(foreach case,$(BIL_CASES),test-bil:bil/$(build)/$(case).dat)) \
+	$(foreach case,$(ACO_CASES),test-aco:aco/large/$(case).dat) \
 	$(foreach name,$(TOP_NAMES),test-top-$(name):$(name)/coverage.dat)
 
 # reads the data files left by the last make test
