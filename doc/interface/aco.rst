@@ -211,10 +211,10 @@ x_m = 0.78125 s, and the stable range of the modulator is +-24576 (0.75 of the f
 
 The combs run at every take, and the integrators and the modulator step at every PDM tick, from the take
 tick of the first sample after an enable up to and including the take tick at which the unit returns to
-OFF. Nothing steps at the ticks between the enable handover and that first take. ``rcv_data_o`` is a flop that takes
-``b[t] & rcv_en`` at the edge that ends tick t, with rcv_en the value ``rcv_en_o`` takes at the same edge,
-so it shows the bit of tick t from the cycle after the tick until the next tick. For bit-exact checking,
-x_m[t] is the value of ``u_output.modulator_input`` in the cycle of tick t.
+OFF. Nothing steps at the ticks between the enable handover and that first take. ``rcv_data_o`` is a
+flop that takes ``b[t] & rcv_en`` at the edge that ends tick t, with rcv_en the value ``rcv_en_o`` takes
+at the same edge, so it shows the bit of tick t from the cycle after the tick until the next tick. For
+bit-exact checking, x_m[t] is the value of ``u_output.modulator_input`` in the cycle of tick t.
 
 Timing
 ------
@@ -229,12 +229,12 @@ H               sample taken, state and fade gain updated, applied copies loaded
 H+1 to H+5      section 1 products (b0 x, b1 x1, b2 x2, a1 w1, a2 w2)
 H+6 to H+10     section 2 products (b1 w1, b2 w2, a1 y1, a2 y2, b0 w)
 H+8             w formed, section 1 states updated
-H+13            y formed, section 2 states updated
-H+14            RAM write
-H+15            RAM read
-H+16            d taken
-H+17            envelope updated
-H+18            log level
+H+13            y formed and written to the RAM, section 2 states updated
+H+14            RAM read
+H+15            d taken
+H+16            envelope updated
+H+17            log level
+H+18            gain table read
 H+19            interpolation product issued
 H+21            gain product issued
 H+23            ceiling applied, fade product issued
@@ -247,17 +247,18 @@ saturates, and ``clip_event`` in H+24. ``overload_event`` is high for one cycle 
 clears the modulator.
 
 The take rule is N = 26 cycles: the take tick T of the sample is the first ``tick_i.pdm`` cycle at or
-after H + 26. T - H therefore lies between 26 and 75 cycles and is the same for every sample, because H
-has a fixed phase against the PDM ticks (ticks are at c mod 50 = 25). Fine corrections of the timebase keep
-80 ticks in every sample period and do not move this phase.
+after H + 26. T - H therefore lies between 26 and 75 cycles and is the same for every sample, because
+H has a fixed phase against the PDM ticks (ticks are at c mod 50 = 25). Fine corrections of the
+timebase keep 80 ticks in every sample period and do not move this phase.
 
-The first modulator bit that a sample affects is b at tick T + 200 (four ticks after the take), and x_m
-changes first at tick T + 150. The fixed delay, from the handover to the tick of the first affected bit, is
+The first modulator bit that a sample affects is b at tick T + 200 (four ticks after the take), and
+x_m changes first at tick T + 150. The fixed delay, from the handover to the tick of the first affected
+bit, is
 
 .. code-block:: text
 
-   delay = (T - H) + 200 cycles                         for D = 0
-   delay = (T - H) + 200 + 4000 D cycles                in general
+   delay = (T - H) + 200 cycles                          for D = 0
+   delay = (T - H) + 200 cycles + D sample periods       in general (4000 D cycles without corrections)
 
 and the bit appears on ``rcv_data_o`` one cycle later. For a handover at c = 80, T is at c = 125 and the
 delay is 245 cycles plus D sample periods. The delay is never more than 275 cycles plus D sample periods.
@@ -362,6 +363,6 @@ Reset
 
 Reset puts the unit in OFF and takes ``rcv_en_o`` and ``rcv_data_o`` low at once, without a clock edge.
 It sets both copies of the gain table to 4096, clears the written and swap flags and the event pulses,
-and drops a schedule in progress. Filter, detector, CIC and modulator states are cleared by the next
-enable, not by reset. After reset the unit stays OFF until a sample is handed over with ENABLE = 1, and a
-gain table access can be made in the first cycle after reset.
+and drops a schedule in progress. The filter, detector, CIC and modulator states are cleared by every
+enable, so no value from before it is ever used. After reset the unit stays OFF until a sample is
+handed over with ENABLE = 1, and a gain table access can be made in the first cycle after reset.
