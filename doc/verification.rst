@@ -1855,6 +1855,19 @@ state, and their coverage is merged with that of the top-level tests.
        holdover_saturated unless a holdover moves W to a non-zero integral (from a saturated W in
        holdover_saturated), and the first steering message after it shows, from its logged error and
        W and kp_shift, that it started from that integral
+   * - wci_aco
+     - large
+     - ``wci_aco_model.py`` on the handovers, commits, table accesses and resets of the testbench log:
+       both pins after every PDM tick, x_m at every stepping tick, every event pulse and SETTLED, and the
+       modulator rule run again on the observed x_m
+     - Rounding ties and both limits of each crossover section with all coefficients at their limits
+       (biquad), every reachable gain table index with f = 0 and 31 and ceilings of 0, 1 and 1000 (gain),
+       inputs at and beyond the stable range of the modulator (modulator), enables with D = 0, 1, 128, 200
+       and 255 after old audio (enable), changes of D, coefficients and table in ON, FILL and FADE_OUT, a
+       disable in mid-fade-in and in FILL, table writes in the schedule and in a commit cycle (changes),
+       FADE_SHIFT 0, 12 and 13 to 15 (fade_shift), resets in mid-output, in the schedule and in the flush
+       with a table access in the first cycle after each, and table accesses and commits while off
+       (clocking)
 
 The wci_stim testbench drives ``timebase_i``, lengthens the slot interval of a step by its coarse samples
 and holds or skips cycle 2001 of a corrected sample period. The handoff cycles of the frames that wci_link
@@ -1876,6 +1889,24 @@ place commits, stimulation status, received bits and resets at absolute cycles o
 and boundaries, and hold no expected value. The testbench fails when ``bin_tx_o`` or ``bin_active_o``
 changes after a cycle without a link tick, when ``bin_tx_o`` is high between messages, when a steer request
 or a status event is high for two cycles, and when ``busy_o`` is high with the role off outside a commit.
+
+The wci_aco testbench (``dv/unit/aco/tb_aco.sv``) hands a sample over at c = 51 of every sample period,
+as wci_fe does, raises ``tick_i.pdm`` at c mod 50 = 25, commits at c = 512 and opens the unit clock with
+``busy_o`` and the table request, as wci_ctl does. x_m is read from ``u_output.modulator_input``, the
+signal the interface specification names for it. Besides the model check, ``aco_test.py`` fails a scenario
+when ``busy_o`` is high in a cycle in which the unit is OFF, except at a handover with ENABLE set, when
+``rcv_en_o`` does not rise exactly at the take of new sample D + 1 after an enable, or when the scenario
+misses its corners, which are worked out again from the model's states (the ties and limits of each
+section, the gain indices, the state changes). The testbench fails when a pin changes after a cycle
+without a PDM tick, when the pins are not low 1 ns after the reset falls, when an ack is not in the
+second cycle of a request and when ``overload_event`` is ever high.
+
+Two corners of the definition cannot be reached. The envelope never exceeds 32,767 x 256, so u is at most
+959 and i at most 29, entry 30 of the gain table is used only as G[j] at i = 29 and entry 31 never. No
+input reaches a modulator bound, because the CIC output is smooth and clipped to 24,576. A search over
+full-scale sample sequences came to 0.65 of the M1 bound, and the scenarios reach 0.62 of the M1 bound
+and 0.44 of the M2 bound, so the overload rule is checked only by the assertion that
+``overload_event`` stays low and by the modulator rule run on the observed x_m.
 
 Note that this deviates from keeping one transaction-level reference model and giving a testbench only
 to the hardest units. Each unit model is written from the unit's section of the interface
@@ -1937,6 +1968,10 @@ simulates at about half the speed of the large one.
 
 The times of test-ctl, test-sel and test-stim above were measured before their cases of bilateral
 synchronization were added and have not been measured since.
+
+test-aco is not in ``SUITE_ORDER`` either. With ``make JOBS=2 test-aco`` it took 131 s of CPU time and
+122 s of wall time, of which the build took about 10 s and the fade_shift scenario, with its fade of 4,096
+samples, about 30 s.
 
 The tests of bilateral synchronization are not in ``SUITE_ORDER``, so they start ahead of the listed
 runs. Their binaries (``bil-top-large`` and ``bil-top-small`` in the build folder) are built by the suite

@@ -40,6 +40,10 @@ def take_cycle(handover):
     return earliest + (PDM_PHASE - earliest) % PDM_PERIOD
 
 
+if take_cycle(HANDOVER) - HANDOVER != model.take_offset(HANDOVER):
+    raise SystemExit("the model takes the sample at another tick than the interface specification")
+
+
 class Scenario:
     def __init__(self, name):
         self.name = name
@@ -213,11 +217,12 @@ def build_gain():
     s.commit(1, enable=1, attack_shift=0, release_shift=0, ceiling=32767, **QUICK)
 
     # every leading-one position of the word with mantissas giving f = 0, 31 and others
-    words = [0, 1, 2, 3, 5, 7, 31, 32767, 32768 - 1]
+    words = [0, 1, 2, 3, 5, 7, 31, 32766, 32767]
     for position in range(15):
         for mantissa in (0, 1, 12, 13, 16, 30, 31):
             if position >= 5:
-                words.append((1 << position) | (mantissa << (position - 5)) | rng.randrange(1 << (position - 5)))
+                low_bits = rng.randrange(1 << (position - 5))
+                words.append((1 << position) | (mantissa << (position - 5)) | low_bits)
             else:
                 words.append((1 << position) | (mantissa >> (5 - position)))
     values = []
@@ -261,7 +266,8 @@ def build_modulator():
     for half in (1, 2, 3, 4, 8, 20, 40):
         p = s.play(p, ([word_input(top)] * half + [word_input(-top)] * half) * max(3, 60 // half))
     # steps between the extremes and silence
-    p = s.play(p, [word_input(top)] * 30 + [word_input(-top)] * 30 + [0] * 20 + [word_input(top)] * 5 + [0] * 5)
+    steps = [word_input(top)] * 30 + [word_input(-top)] * 30 + [0] * 20 + [word_input(top)] * 5 + [0] * 5
+    p = s.play(p, steps)
     # a 500 Hz tone at -6 dB of the stable range and a full-scale tone near half the sample rate
     p = s.play(p, tone(500, 16 * 15729, 200))
     p = s.play(p, tone(7900, FULL, 100))
@@ -276,19 +282,22 @@ def build_modulator():
 
 
 def build_enable():
-    """Enables with D = 0, 1, 200 and 255. The first session writes every delay-line word, so the
-    later fills read old audio that the model knows."""
+    """Enables with D = 0, 1, 128, 200 and 255. The first session writes every delay-line word with
+    loud audio, so a fill that read the RAM instead of zero would move the detector and the clip
+    count."""
     s = Scenario("enable")
     rng = s.rng
+    # a compressing table, a ceiling and a slow release make every word the detector sees count
+    s.table(0, [max(1024, 16384 - 480 * k) for k in range(32)])
     p = s.hold(0, 3)
-    s.commit(2, enable=1, delay=0, fade_shift=2, attack_shift=3, release_shift=5)
-    p = s.play(p, tone(900, 400000, 300))
+    s.commit(2, enable=1, delay=0, fade_shift=2, attack_shift=3, release_shift=10, ceiling=20000)
+    p = s.play(p, tone(900, 500000, 300))
     s.commit(p - 1, enable=0)
-    p = s.play(p, tone(900, 400000, 10))
+    p = s.play(p, tone(900, 500000, 10))
     p = s.hold(p, 5)
     for delay, fade in ((1, 2), (200, 4), (255, 1), (0, 0)):
         s.commit(p - 1, enable=1, delay=delay, fade_shift=fade)
-        audio = tone(rng.choice((250, 600, 1500)), rng.choice((60000, 300000)), delay + (1 << fade) + 40)
+        audio = tone(rng.choice((250, 600, 1500)), rng.choice((20000, 60000)), delay + (1 << fade) + 40)
         p = s.play(p, audio)
         s.commit(p - 1, enable=0)
         p = s.play(p, audio[:(1 << fade) + 6])
@@ -312,8 +321,9 @@ def build_changes():
         return s.play(p, [audio[(p + k) % len(audio)] + rng.randint(-2000, 2000) for k in range(count)])
 
     # fills every delay-line word first
-    s.commit(0, enable=1, delay=0, fade_shift=3)
-    p = run(1, 270)
+    s.table(0, [max(1024, 12288 - 320 * k) for k in range(32)])
+    s.commit(1, enable=1, delay=0, fade_shift=3)
+    p = run(2, 270)
     # disable in mid-fade-in
     s.commit(p - 1, enable=0)
     p = run(p, 12)
@@ -349,6 +359,15 @@ def build_changes():
     s.commit_only(p - 1)
     p = run(p, 40)
 
+    # accesses in the schedule cycles, on tick cycles and next to the commit reach the pending copy only
+    for k, phase in enumerate((HANDOVER + 1, HANDOVER + 17, HANDOVER + 18, HANDOVER + 23, PDM_PHASE + 50,
+                               COMMIT - 3, COMMIT + 1)):
+        s.write(p + k, 12 + k, 0x2000 + 0x100 * k, phase)
+        s.read(p + k, 12 + k, phase + 4)
+    p = run(p, 10)
+    s.commit_only(p - 1)
+    p = run(p, 40)
+
     # a write acked in a commit cycle waits for the next commit
     s.write(p, 5, 0x1800, COMMIT - 1)
     s.commit_only(p)
@@ -362,9 +381,8 @@ def build_changes():
     s.commit(p - 1, delay=40)
     p = run(p, 20)
     s.write(p, 7, 0x0800)
-    p = run(p, 1)
-    s.commit_only(p - 1)
-    p = run(p, 70)
+    s.commit_only(p + 1)
+    p = run(p, 72)
 
     # fade shift changed in mid-fade, and a disable taken back before the bottom
     s.commit(p - 1, delay=2, fade_shift=5)
@@ -374,7 +392,16 @@ def build_changes():
     s.commit(p - 1, enable=0)
     p = run(p, 1)
     s.commit(p - 1, enable=1)
+    # writes without a commit during that fade out are loaded with the refill, nothing else pends
+    s.table(p, [6144 - 96 * k for k in range(32)])
+    s.write(p + 2, 20, 0x5000)
     p = run(p, 30)
+
+    # ENABLE back in the flush does not shorten it, the unit goes off and starts again
+    s.commit(p - 1, enable=0)
+    p = run(p, 5)
+    s.commit(p - 1, enable=1)
+    p = run(p, 40)
 
     # disable in FILL with the pins on, after a bottom
     s.commit(p - 1, delay=50)
@@ -433,6 +460,8 @@ def build_clocking():
     s.read(2, 5)
     s.read(2, 40, ACCESS + 40)
     s.write(2, 33, 0x1234, ACCESS + 60)
+    s.read(2, 1, ACCESS + 80)
+    s.read(2, 33, ACCESS + 100)
     s.write(3, 6, 0xABCD5678)
     s.read(3, 6)
     s.read(3, 1023, ACCESS + 40)
@@ -577,11 +606,12 @@ class Check:
         self.failures = []
         self.counts = {}
         self.enables = []
-        self.peaks = [0, 0]
         self.probes = None
         self.entries = []
         self.segments = []
         self.off = []
+        self.commit_probes = []
+        self.observed_peaks = [0, 0]
 
     def fail(self, text):
         self.failures.append(text)
@@ -674,8 +704,7 @@ def replay(obs, check):
     check.segments = [(0, segment)]
 
     def finish(unit):
-        check.peaks = [max(check.peaks[0], unit.peak_m1), max(check.peaks[1], unit.peak_m2)]
-        check.count("unwritten reads", getattr(unit, "unknown_reads", 0))
+        check.count("unwritten reads", unit.unknown_reads)
 
     for cycle, _, kind, payload in events:
         if kind == "reset":
@@ -688,23 +717,25 @@ def replay(obs, check):
             cfg, sections = model.decode(words[:2], words[2:])
             if not reset_values:
                 unit.commit()
+                settled = unit.state == model.ON and not unit.pending(cfg, sections)
+                check.commit_probes.append((cycle + 3, settled))
         elif kind in ("write", "read"):
             start, ack, write, addr, wdata, rdata, error = payload
             if write and ack in handover_cycles:
-                check.fail(f"table write acked in the handover cycle {ack}, its order against a load is not defined")
-            expect_error = addr >= model.GAIN_ENTRIES
-            if error != expect_error:
-                check.fail(f"table {'write' if write else 'read'} of entry {addr} in cycle {start}: "
-                           f"error {error}, expected {int(expect_error)}")
+                check.fail(f"table write acked in the handover cycle {ack}, "
+                           "its order against a load is not defined")
             if write:
-                if not expect_error:
-                    unit.table_write(addr, wdata)
+                expect_error = unit.table_write(addr, wdata)
                 check.count("table writes")
             else:
-                expected = 0 if expect_error else unit.table_read(addr)
-                if rdata != expected:
-                    check.fail(f"table read of entry {addr} in cycle {start}: {rdata:#x}, expected {expected:#x}")
+                expected, expect_error = unit.table_read(addr)
                 check.count("table reads")
+                if rdata != expected:
+                    check.fail(f"table read of entry {addr} in cycle {start}: {rdata:#x}, "
+                               f"expected {expected:#x}")
+            if error != int(expect_error):
+                check.fail(f"table {'write' if write else 'read'} of entry {addr} in cycle {start}: "
+                           f"error {error}, expected {int(expect_error)}")
         else:
             before = unit.state
             probes.saturated = 0
@@ -716,15 +747,19 @@ def replay(obs, check):
     check.probes = probes
 
 
-def stepping(entry):
-    """The sample's 80 ticks are modulator steps, except after the take that turns the unit off."""
-    return entry.result.take and not (entry.result.state == model.FLUSH and entry.after == model.OFF)
+def steps(entry):
+    """Modulator steps from the sample's take tick, only the take itself for the sample that turns
+    the unit off."""
+    if not entry.result.take:
+        return 0
+    return 1 if entry.result.state == model.FLUSH and entry.after == model.OFF else TICKS
 
 
 def compare(obs, check):
     replay(obs, check)
     if check.counts.get("unwritten reads"):
-        check.fail(f"{check.counts['unwritten reads']} reads of delay-line words never written reached the model")
+        check.fail(f"{check.counts['unwritten reads']} reads of delay-line words never written "
+                   "reached the model")
 
     # expected pins and modulator inputs per tick, cut at a reset
     expected = {}
@@ -740,7 +775,7 @@ def compare(obs, check):
                     break
                 tick = tick_cycle // PDM_PERIOD
                 expected[tick] = (int(entry.result.en[j]), int(entry.result.bits[j]))
-                if stepping(entry):
+                if j < steps(entry):
                     modulator[tick] = int(entry.result.xm[j])
 
     reported = 0
@@ -751,8 +786,8 @@ def compare(obs, check):
         if seen != want:
             reported += 1
             if reported <= 5:
-                check.fail(f"tick in cycle {tick * PDM_PERIOD + PDM_PHASE}: rcv_en_o {seen[0]} rcv_data_o {seen[1]}, "
-                           f"expected {want[0]} {want[1]}")
+                check.fail(f"tick in cycle {tick * PDM_PERIOD + PDM_PHASE}: rcv_en_o {seen[0]} "
+                           f"rcv_data_o {seen[1]}, expected {want[0]} {want[1]}")
     if reported > 5:
         check.fail(f"pins differ after {reported} ticks in all")
     check.count("high bits", sum(bit for _, bit in obs.ticks.values()))
@@ -765,10 +800,12 @@ def compare(obs, check):
         if obs.inputs[tick] != want:
             reported += 1
             if reported <= 5:
-                check.fail(f"x_m {obs.inputs[tick]} at the tick in cycle {tick * PDM_PERIOD + PDM_PHASE}, expected {want}")
+                check.fail(f"x_m {obs.inputs[tick]} at the tick in cycle {tick * PDM_PERIOD + PDM_PHASE}, "
+                           f"expected {want}")
     if reported > 5:
         check.fail(f"x_m differs at {reported} ticks in all")
 
+    check_modulator(obs, check)
     check_pulses(obs, check)
     check_levels(obs, check)
     check.off = check_off_clock(obs, check)
@@ -776,9 +813,47 @@ def compare(obs, check):
     check_fades(check)
 
 
+def check_modulator(obs, check):
+    """The modulator rule run on the unit's own x_m, apart from the model: every bit while the pins
+    are on, and an overload pulse in the cycle after exactly those ticks that reach a bound."""
+    predicted = set()
+    peaks = [0, 0]
+    reported = 0
+    for _, segment in check.segments:
+        m1 = m2 = 0
+        for entry in segment:
+            if entry.before == model.OFF and entry.result.state != model.OFF:
+                m1 = m2 = 0
+            for j in range(steps(entry)):
+                tick = (entry.take + j * PDM_PERIOD) // PDM_PERIOD
+                if tick not in obs.inputs or tick not in obs.ticks:
+                    continue
+                bit = 1 if m2 >= 0 else 0
+                feedback = model.FULL_SCALE if bit else -model.FULL_SCALE
+                m1 += obs.inputs[tick] - feedback
+                m2 += m1 - feedback
+                peaks = [max(peaks[0], abs(m1)), max(peaks[1], abs(m2))]
+                en, data = obs.ticks[tick]
+                if data != (bit & en):
+                    reported += 1
+                    if reported <= 3:
+                        check.fail(f"rcv_data_o {data} after the tick in cycle "
+                                   f"{tick * PDM_PERIOD + PDM_PHASE}, the modulator on the observed x_m "
+                                   f"gives {bit & en}")
+                if abs(m1) >= model.M1_BOUND or abs(m2) >= model.M2_BOUND:
+                    predicted.add(tick * PDM_PERIOD + PDM_PHASE + 1)
+                    m1 = m2 = 0
+    seen = {cycle for cycle, _, overload, _ in obs.events if overload}
+    if seen != predicted:
+        check.fail(f"overload_event in cycles {sorted(seen)[:4]}, the bounds are reached after the ticks "
+                   f"before {sorted(predicted)[:4]}")
+    check.observed_peaks = peaks
+
+
 def check_pulses(obs, check):
     """clip_event and overflow_event counted per sample, overload_event per take window. Every cycle
-    a pulse is high counts, as in wci_ctl."""
+    a pulse is high counts, as in wci_ctl. A reset drops the schedule, so of a sample cut by a reset
+    only the pulses before it are left unchecked."""
     handovers = [entry.cycle for entry in check.entries]
     takes = [entry.take for entry in check.entries]
     seen = {}
@@ -787,34 +862,55 @@ def check_pulses(obs, check):
         if (clip or overflow) and index < 0:
             check.fail(f"clip or overflow pulse in cycle {cycle} before any handover")
         elif clip or overflow:
-            seen[("clip", index)] = seen.get(("clip", index), 0) + clip
-            seen[("overflow", index)] = seen.get(("overflow", index), 0) + overflow
+            seen.setdefault(("clip", index), []).extend([cycle] * clip)
+            seen.setdefault(("overflow", index), []).extend([cycle] * overflow)
         if overload:
             index = bisect.bisect_right(takes, cycle - 1) - 1
             if index < 0:
                 check.fail(f"overload pulse in cycle {cycle} before any take")
             else:
-                seen[("overload", index)] = seen.get(("overload", index), 0) + 1
+                seen.setdefault(("overload", index), []).append(cycle)
     reported = 0
     for index, entry in enumerate(check.entries):
+        start = entry.cycle
+        cut = min([r for r in obs.resets if r > start], default=None)
+        if cut is not None and cut < start + SAMPLE + TICKS * PDM_PERIOD:
+            check.count("samples cut by a reset")
         for name, want in (("clip", int(entry.result.clip)), ("overflow", entry.saturated),
                            ("overload", int(entry.result.overload))):
-            got = seen.get((name, index), 0)
+            cycles = seen.get((name, index), [])
+            if cut is not None and cut < start + SAMPLE + TICKS * PDM_PERIOD:
+                late = [cycle for cycle in cycles if cycle >= cut]
+                if late:
+                    reported += 1
+                    check.fail(f"{name}_event in cycle {late[0]} after the reset in cycle {cut}")
+                continue
             check.count(f"{name}_event", want)
-            if got != want:
+            if len(cycles) != want:
                 reported += 1
                 if reported <= 8:
-                    check.fail(f"sample handed over in cycle {entry.cycle}: {got} {name}_event cycles, expected {want}")
+                    check.fail(f"sample handed over in cycle {entry.cycle}: {len(cycles)} {name}_event "
+                               f"cycles, expected {want}")
     if reported > 8:
         check.fail(f"{reported} pulse counts differ in all")
 
 
 def check_levels(obs, check):
-    """settled between the schedule and the commit phase of each period."""
+    """settled between the schedule and the commit phase of each period, and just after every
+    commit."""
     reported = 0
+    for probe, want in check.commit_probes:
+        if obs.end is not None and probe >= obs.end or obs.in_reset(probe):
+            continue
+        check.count("settled probes")
+        settled = obs.level(probe)[1]
+        if settled != int(want):
+            reported += 1
+            if reported <= 5:
+                check.fail(f"settled {settled} in cycle {probe}, just after a commit, expected {int(want)}")
     for entry in check.entries:
         probe = entry.cycle - HANDOVER + LEVEL_PHASE
-        if obs.end is not None and probe >= obs.end or obs.in_reset(probe):
+        if obs.end is not None and probe >= obs.end or any(entry.cycle < r <= probe for r in obs.resets):
             continue
         check.count("settled probes")
         settled = obs.level(probe)[1]
@@ -874,15 +970,16 @@ def check_enables(obs, check):
             check.enables.append(delay)
             phis = [item.result.phi for item in run]
             if any(phis[:delay + 1]) or phis[delay + 1] == 0:
-                check.fail(f"model: enable in cycle {entry.cycle} with D = {delay} gives phi {phis[:3]} to {phis[-3:]}")
+                check.fail(f"model: enable in cycle {entry.cycle} with D = {delay} gives phi {phis[:3]} "
+                           f"to {phis[-3:]}")
             rise = run[delay].take // PDM_PERIOD
             before = [obs.ticks.get(t, (0, 0)) for t in range(entry.take // PDM_PERIOD - 1, rise)]
             if any(en or data for en, data in before):
-                check.fail(f"enable in cycle {entry.cycle} with D = {delay}: pins high before the take of new "
-                           f"sample D + 1")
+                check.fail(f"enable in cycle {entry.cycle} with D = {delay}: pins high before the take "
+                           "of new sample D + 1")
             if obs.ticks.get(rise, (0, 0))[0] != 1:
-                check.fail(f"enable in cycle {entry.cycle} with D = {delay}: rcv_en_o low after the take tick "
-                           f"in cycle {run[delay].take}")
+                check.fail(f"enable in cycle {entry.cycle} with D = {delay}: rcv_en_o low after the "
+                           f"take tick in cycle {run[delay].take}")
 
 
 def check_fades(check):
@@ -907,7 +1004,8 @@ def transitions(check):
 
 def reached_biquad(obs, check):
     wanted = [(section, mark) for section in (1, 2) for mark in ("tie", "above", "top", "below", "bottom")]
-    missing = [f"section {section} {mark}" for section, mark in wanted if not check.probes.section.get((section, mark))]
+    missing = [f"section {section} {mark}" for section, mark in wanted
+               if not check.probes.section.get((section, mark))]
     if check.counts.get("overflow_event", 0) == 0:
         missing.append("an overflow pulse")
     return missing
@@ -929,7 +1027,7 @@ def reached_gain(obs, check):
 
 
 def reached_modulator(obs, check):
-    xm = [int(value) for entry in check.entries if stepping(entry) for value in entry.result.xm]
+    xm = [int(value) for entry in check.entries for value in entry.result.xm[:steps(entry)]]
     missing = []
     if max(xm) < model.STABLE_RANGE or min(xm) > -model.STABLE_RANGE:
         missing.append("the input limit on both sides")
@@ -953,6 +1051,8 @@ def reached_changes(obs, check):
         "FLUSH to OFF": (model.FLUSH, model.FLUSH, model.OFF),
     }
     missing = [name for name, key in wanted.items() if not found.get(key)]
+    if not any(entry.result.state == model.FLUSH and entry.cfg["enable"] for entry in check.entries):
+        missing.append("ENABLE set again during FLUSH")
     if not any(a.result.state == model.FILL and b.before == model.FILL and b.result.state == model.FILL
                and a.cfg["delay"] != b.cfg["delay"] for a, b in zip(check.entries, check.entries[1:])):
         missing.append("a DELAY commit during FILL")
@@ -1025,7 +1125,8 @@ def main():
     if missing:
         check.fail("case not reached: " + ", ".join(missing))
     counts = ", ".join(f"{value} {key}" for key, value in sorted(check.counts.items()))
-    peaks = f"modulator peaks {check.peaks[0] / model.M1_BOUND:.2f} and {check.peaks[1] / model.M2_BOUND:.2f} of the bounds"
+    peaks = (f"M1 and M2 peaks {check.observed_peaks[0] / model.M1_BOUND:.2f} and "
+             f"{check.observed_peaks[1] / model.M2_BOUND:.2f} of their bounds")
     if check.failures:
         print(f"{case}: FAIL ({counts}; {peaks})")
         for text in check.failures:

@@ -1,4 +1,5 @@
 `timescale 1ns / 1ps
+`include "wci_assert.svh"
 
 module tb_aco;
   import wci_cfg_pkg::*;
@@ -48,6 +49,9 @@ module tb_aco;
       .rcv_en_o  (rcv_en),
       .busy_o    (busy)
   );
+
+  // no input within the 20-bit range drives a modulator integrator to its bound
+  `WCI_ASSERT_NEVER(overload_never_a, status.overload_event, clk, rst_n)
 
   // scenario items, sorted by cycle
   typedef enum int {

@@ -12,10 +12,10 @@ test-aco:
 	$(VERILATOR_TB) --top-module tb_aco -Mdir $$dir/obj -o tb_aco \
 	  rtl/pkg/wci_cfg_pkg_large.sv rtl/pkg/wci_pkg.sv $(ACO_RTL) dv/unit/aco/tb_aco.sv \
 	  > $$dir/build.log 2>&1 || { tail -n 30 $$dir/build.log; exit 1; }; \
-	status=0; for c in $(ACO_CASES); do \
-	  out=$$dir/$$c; rm -f $$out.obs; \
+	status=0; seed=0; for c in $(ACO_CASES); do \
+	  out=$$dir/$$c; rm -f $$out.obs; seed=$$((seed + 1)); \
 	  python3 -B dv/unit/aco/aco_test.py gen large $$c $$out || { status=1; continue; }; \
-	  if ! $$dir/obj/tb_aco $(SIM_ARGS) +verilator+coverage+file+$$out.dat \
+	  if ! $$dir/obj/tb_aco $(SIM_ARGS) +verilator+seed+$$seed +verilator+coverage+file+$$out.dat \
 	      +scenario=$$out.scn +out=$$out.obs > $$out.log 2>&1; then \
 	    echo "$$c: simulation failed"; tail -n 20 $$out.log; status=1; continue; fi; \
 	  if grep -q "%Error" $$out.log; then echo "$$c: assertion errors"; grep "%Error" $$out.log | head; status=1; fi; \
