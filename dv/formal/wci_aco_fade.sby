@@ -1,0 +1,39 @@
+[tasks]
+prove
+cover
+
+[options]
+timeout 480
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 24
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -I rtl/include -I rtl/pkg rtl/pkg/wci_cfg_pkg_large.sv rtl/pkg/wci_pkg.sv rtl/aco/wci_aco_fade.sv dv/formal/wci_aco_fade_formal.sv --top wci_aco_fade_formal
+prep -top wci_aco_fade_formal
+
+[files]
+rtl/include/wci_assert.svh rtl/include/wci_assert.svh
+rtl/pkg/wci_cfg_pkg_large.sv rtl/pkg/wci_cfg_pkg_large.sv
+rtl/pkg/wci_pkg.sv rtl/pkg/wci_pkg.sv
+rtl/pkg/wci_ctl_types.svh rtl/pkg/wci_ctl_types.svh
+rtl/pkg/wci_pdm_types.svh rtl/pkg/wci_pdm_types.svh
+rtl/pkg/wci_fe_types.svh rtl/pkg/wci_fe_types.svh
+rtl/pkg/wci_fft_types.svh rtl/pkg/wci_fft_types.svh
+rtl/pkg/wci_env_types.svh rtl/pkg/wci_env_types.svh
+rtl/pkg/wci_feat_types.svh rtl/pkg/wci_feat_types.svh
+rtl/pkg/wci_tree_types.svh rtl/pkg/wci_tree_types.svh
+rtl/pkg/wci_arb_types.svh rtl/pkg/wci_arb_types.svh
+rtl/pkg/wci_sel_types.svh rtl/pkg/wci_sel_types.svh
+rtl/pkg/wci_map_types.svh rtl/pkg/wci_map_types.svh
+rtl/pkg/wci_stim_types.svh rtl/pkg/wci_stim_types.svh
+rtl/pkg/wci_link_types.svh rtl/pkg/wci_link_types.svh
+rtl/pkg/wci_bil_types.svh rtl/pkg/wci_bil_types.svh
+rtl/pkg/wci_aco_types.svh rtl/pkg/wci_aco_types.svh
+rtl/aco/wci_aco_fade.sv rtl/aco/wci_aco_fade.sv
+dv/formal/wci_aco_fade_formal.sv dv/formal/wci_aco_fade_formal.sv
