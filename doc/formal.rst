@@ -4,11 +4,12 @@ Formal proofs
 The invariants that simulation is least likely to reach in every corner are proved with SymbiYosys on
 the small build (16 channels, 16 electrodes, 4 strategies). There are proofs for the timebase
 (wci_ctl_timebase), the forward link (wci_link), the pulse output (wci_stim, and wci_stim_checker on its
-own), the strategy arbiter (wci_arb) and the corrections of bilateral synchronization (wci_bil). Each
-proof drives one unit from unconstrained inputs that are limited only by the tick, configuration and
+own), the strategy arbiter (wci_arb), the corrections of bilateral synchronization (wci_bil) and the
+fade and state controller of the acoustic output (wci_aco_fade). Each proof drives one unit from unconstrained inputs that are limited only by the tick, configuration and
 handshake rules of the interface specification. The unit is judged at its ports against a shadow model
 kept in the proof wrapper, so the properties are stated in the terms of the specification and not of the
-RTL. No formal-only build package is needed, because the proofs converge at the small build.
+RTL. No formal-only build package is needed, because the proofs converge at the small build. The
+acoustic output exists only in the large build, so wci_aco_fade is proved with the large build package.
 
 Method
 ======
@@ -36,8 +37,9 @@ to make the induction close, and a wrong helper makes the proof fail, never pass
 
 Every proof starts in reset. After the first cycle ``rst_ni`` is free, so a reset can occur in any
 cycle, including in the middle of a frame. The cover tasks of the timebase and wci_bil proofs are the
-exceptions (see Timebase and Bilateral synchronization). In the link, stim and arbiter proofs the tick
-strobes are inputs and can come in any cycle allowed by the rules listed with each proof. The cycle
+exceptions (see Timebase and Bilateral synchronization). In the link, stim, arbiter and wci_aco_fade
+proofs the tick strobes (the handovers and takes in wci_aco_fade) are inputs and can come in any cycle
+allowed by the rules listed with each proof. The cycle
 counts between ticks (32 cycles per link bit and 4,000 per sample, or 31, 33, 3,999 and 4,001 around a
 fine correction) are not modelled there, so those proofs hold for every spacing that the rules allow,
 the real one included. The timebase proof is the one that counts cycles.
@@ -80,11 +82,16 @@ the real one included. The timebase proof is the one that counts cycles.
      - smtbmc bitwuzla
      - unbounded (k-induction, k = 4)
      - smtbmc yices, 56
+   * - ``wci_aco_fade``
+     - wci_aco_fade
+     - smtbmc bitwuzla
+     - unbounded (k-induction, k = 4)
+     - smtbmc yices, 24
 
 The abc pdr engine was also run on the link, checker and arbiter wrappers and did not converge within
 several minutes, because the shadow comparisons are arithmetic. It is not used, and it was not run
 again on the checker wrapper of the rebuilt record path. It has not been tried on the timebase
-wrapper.
+wrapper. On the wci_aco_fade wrapper it gave no result within 180 s.
 
 Timebase (wci_ctl_timebase)
 ===========================
@@ -501,11 +508,159 @@ RTL is restructured even though the fault is still caught. The runs were made on
 Last run from ``make formal-wci_bil``, beside other builds: prove passed in 7 s (k-induction, k = 4)
 and cover in 3 s, the elapsed times that SymbiYosys reports.
 
+Acoustic fade and state (wci_aco_fade)
+======================================
+
+wci_aco_fade holds the state of the acoustic output (OFF, FILL, FADE_IN, ON, FADE_OUT, FLUSH), the fade
+gain phi and the applied DELAY, and decides the load, the clear, the receiver enable and the stepping of
+the integrators. The wrapper drives it at its ports. The shadow applies the two tables of the interface
+specification of wci_aco (section Enable, fill and fades) at every handover, to the state that
+``state_o`` shows before it. It keeps the new-sample count k of a fill and the flush count f itself,
+together with the number of samples started since the last load or clear. In the table, D is
+``delay_o``, n is ``fade_shift_i`` at the handover (taken as 12 above 12), the step is 2^(12 - n), and a
+change is pending when ``change_i`` is high or ``delay_i`` differs from D. A handover is a
+``sample_i`` cycle, and a processed sample is one with ``start_o`` high.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - Fade gain
+     - phi (``phi_o``) lies in 0..4096. It changes only at the edge that ends a handover, by at most the
+       step of that handover, to the value that the second table gives for the state in which the
+       sample is processed.
+   * - Receiver enable
+     - phi is 0 while ``output_on_o`` is low. ``output_on_o`` rises only at the take of a sample that
+       moved the unit from FILL to FADE_IN (k = D + 1), and it is high after every such take. It falls
+       only at the take of the flush sample with f = 3, and it is low after every such take.
+       ``output_on_next_o`` is the value that ``output_on_o`` takes at the next edge.
+   * - Fill before fade-in
+     - phi > 0 only when at least D + 2 samples have been started since the last load or clear.
+   * - Blanking
+     - After every processed sample, ``blank_o`` is high exactly when the sample was processed in FILL
+       with k <= D. It holds until the next handover.
+   * - Load and delay
+     - ``load_o`` is high exactly at a handover in OFF with ENABLE = 1, or in FILL with ENABLE = 1 and a
+       change pending or k = 0. phi is 0 at every load. ``delay_o`` changes only at the edge that ends
+       a load cycle, and it takes ``delay_i`` of that cycle.
+   * - Clear
+     - ``clear_o`` is high exactly at a handover in OFF with ENABLE = 1.
+   * - State sequence
+     - After every handover, ``state_o`` is the next state that the two tables give. It holds between
+       handovers, except that the take of the flush sample with f = 3 sets OFF. ``start_o`` is high at
+       every handover except one in OFF with ENABLE = 0 and one in FILL with ENABLE = 0 and
+       ``output_on_o`` low.
+   * - OFF
+     - In OFF, phi is 0 and ``output_on_o`` and ``stepping_o`` are low.
+   * - Stepping
+     - ``stepping_o`` is high at every take. In other cycles it is high exactly when the unit is not OFF
+       and a take has come since the last clear.
+   * - Settled
+     - ``settled_o`` is high exactly in ON with no change pending.
+   * - Reset
+     - While ``rst_ni`` is low, the unit is in OFF with phi = 0 and ``output_on_o`` and ``stepping_o``
+       low, without a clock edge.
+   * - Fade-in bound
+     - From the enable out of OFF, while every later handover has ENABLE = 1, no change pending and the
+       same n, the unit is in ON with phi = 4096 from new sample D + 1 + 2^n on. The fade gain property
+       shows that phi is below 4096 before that sample.
+   * - Fall bound
+     - At a handover that follows 2^n + 3 or more handovers with ENABLE = 0 and the same n, the unit is
+       in OFF.
+
+The two bounds are stated on counts of handovers kept in the wrapper, so they are invariants like the
+other properties and hold for every D (0 to 255) and every n (0 to 15). A new n restarts the count of
+the fall bound, because the fade-out from any phi then takes at most 2^n samples.
+
+The helper invariants keep the count of the unit (``count_q``) equal to k in FILL and to f in FLUSH,
+with k <= D. The started samples equal k in a fill after its first sample and are at least D + 1 in
+FADE_IN. They keep phi at 0 in
+FILL and FLUSH, below 4096 in FADE_IN, at 4096 in ON and above 0 in FADE_OUT, and ``output_on_o`` high
+in ON, FADE_OUT and FLUSH and in FADE_IN after the take of its first sample. ``blank_o`` is high only in
+FILL, a take is awaited only outside OFF, and the flush sample with f = 3 always awaits its take. During
+a fade-in run, the samples since the enable equal k in FILL, and phi equals (samples - D - 1) x step in
+FADE_IN. After a handover with ENABLE = 0 the state is OFF, FADE_OUT or FLUSH, phi + count x step is at
+most 4096 in FADE_OUT, and the count is at most 2^n + f in FLUSH.
+
+Assumptions:
+
+* The prove and cover tasks start in reset, and ``rst_ni`` is free after the first cycle.
+* Every processed sample has exactly one take, and it comes before the next handover. ``take_i`` is
+  high only while a take is awaited and never with ``sample_i``, and ``sample_i`` is never high while
+  a take is awaited. wci_aco guarantees this, because the take is the first PDM tick at least 26 cycles
+  after the handover and the next handover comes 4,000 cycles after the last. The spacing is free here,
+  so a take can come in the cycle after its handover and the next handover in the cycle after the take,
+  which keeps the traces short.
+* ``enable_i``, ``delay_i``, ``change_i`` and ``fade_shift_i`` are free in every cycle. In the unit they
+  are committed values that change only in a commit cycle, which is a special case.
+
+The proof runs on an ungated clock. In OFF the unit clock has an edge only at a handover with
+ENABLE = 1. The properties show that the other edges in OFF change no output, so the proof holds for
+the gated clock too.
+
+The cover task reaches, from reset, a load in FILL with k > 0 (step 4), a handover with ENABLE = 0 in
+FILL with ``output_on_o`` low (step 4) and high (step 6), the rise of ``output_on_o`` (step 4), a fade-out
+from ON with ENABLE = 1 (step 7), the first fade-in sample with D = 2 (step 9), a refill at the bottom
+of a fade-out (step 9), the fall of ``output_on_o`` (step 12), a handover one short of the fall bound
+with n = 1 while the unit is still in FLUSH (step 14), and the fade-in bound with D = 2 and n = 2
+(step 15).
+
+Left out: the effect of the load and the clear on the coefficients, the table, the filter and the
+output stages, the timing of the take within the sample period, and ``busy_o``, which are checked in
+wci_aco. The proof shows the order of the events, not their cycle counts.
+
+The properties also run as concurrent assertions in the bind module ``wci_aco_fade_sva.sv``, which
+asserts the two take rules above instead of assuming them. It is compiled by listing it with the
+sources of a wci_aco testbench, where it sees the gated clock of the unit. The helper invariants and
+the reset property are not in the bind module.
+
+The prove task was checked with a fault put into a copy of ``rtl/aco/wci_aco_fade.sv``, one at a time,
+and every fault made it fail. Every fault is also reached from reset by a 30-step bounded check (smtbmc
+bitwuzla, run from a copy of ``wci_aco_fade.sby`` in mode bmc), at step 10 or earlier. The table gives
+the failing assertions of the prove task, which are those of the counterexample that the solver finds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Failing assertions
+   * - The fill ends at k = D
+     - ``blank_rule_a``, ``state_rule_a`` and two helpers (base case)
+   * - Blanking ends at k = D - 1
+     - ``blank_rule_a``, ``state_rule_a`` and two helpers (base case)
+   * - ``output_on_o`` also rises at a take in FILL
+     - ``on_rise_a``
+   * - The flush ends at f = 2
+     - ``on_dropped_a``, ``flush_off_a`` and a helper
+   * - A fade-out sample from phi equal to the step gives phi = 1
+     - ``phi_rule_a``, ``state_rule_a``
+   * - The fade-in adds two steps
+     - ``phi_rule_a``, ``phi_step_a``
+   * - A FADE_SHIFT of 13 is not clamped to 12
+     - ``phi_rule_a``
+   * - A pending change is not loaded during a fill
+     - ``load_rule_a``
+   * - A pending change does not fade the output out
+     - ``phi_rule_a``, ``state_rule_a``
+   * - The bottom of a fade-out always enters FLUSH
+     - ``state_rule_a``
+   * - DELAY is taken at every handover in FILL
+     - ``delay_load_a``
+   * - Stepping is kept at a handover into OFF
+     - ``off_quiet_a``, ``stepping_rule_a``
+   * - The state register has a synchronous reset
+     - ``reset_a`` (base case)
+
+Last run from ``make formal-wci_aco_fade``: prove passed in 1 s (k-induction, k = 4) and cover in 1 s,
+the elapsed times that SymbiYosys reports.
+
 Concurrent assertions
 =====================
 
-Every property of the link, stim and arbiter proofs also runs as a concurrent assertion in Verilator.
-So do the timebase properties, apart from the cycle sequence, the cycle count of a sample period and
+Every property of the link, stim and arbiter proofs also runs as a concurrent assertion in Verilator,
+and so does every property of the wci_aco_fade proof except the reset property. So do the timebase
+properties, apart from the cycle sequence, the cycle count of a sample period and
 the two coarse properties. The wire-level link checks and the port-level arbiter checks are bind
 modules in ``dv/formal``, compiled together with the unit.
 
@@ -546,6 +701,25 @@ modules in ``dv/formal``, compiled together with the unit.
    * - Dwell, token
      - ``switch_after_dwell_a``, ``switch_after_frames_in_force_a``, ``switch_has_token_a``
      - wci_arb, ``wci_arb_sva.sv``
+   * - Fade gain
+     - ``phi_range_a``, ``phi_hold_a``, ``phi_step_a``, ``phi_rule_a``
+     - ``wci_aco_fade_sva.sv``
+   * - Receiver enable
+     - ``on_silent_a``, ``on_rise_a``, ``on_fall_a``, ``on_raised_a``, ``on_dropped_a``, ``on_next_a``
+     - ``wci_aco_fade_sva.sv``
+   * - Fill before fade-in, blanking
+     - ``fade_in_delay_a``, ``blank_rule_a``, ``blank_hold_a``
+     - ``wci_aco_fade_sva.sv``
+   * - Load and delay, clear
+     - ``load_rule_a``, ``load_silent_a``, ``delay_load_a``, ``delay_value_a``, ``clear_rule_a``
+     - ``wci_aco_fade_sva.sv``
+   * - State sequence, OFF, stepping, settled
+     - ``state_rule_a``, ``state_hold_a``, ``flush_off_a``, ``start_rule_a``, ``off_quiet_a``,
+       ``stepping_rule_a``, ``settled_rule_a``
+     - ``wci_aco_fade_sva.sv``
+   * - Fade-in bound, fall bound
+     - ``rise_bound_a``, ``fall_bound_a``
+     - ``wci_aco_fade_sva.sv``
 
 Note that ``charge_limit_a`` in wci_stim also requires the electrode number to be below the electrode
 count, which is stricter than the proof. wci_map gives no pulse for such an electrode, so the two agree
