@@ -203,8 +203,8 @@ module wci_aco
   sample_t section2_out2_q;
 
   // rounding residues of each section, fed back as 2 e1 - e2
-  logic signed [SectionCount-1:0][15:0] residue1_q;
-  logic signed [SectionCount-1:0][15:0] residue2_q;
+  logic [SectionCount-1:0][15:0] residue1_q;
+  logic [SectionCount-1:0][15:0] residue2_q;
 
   // shared multiplier
   logic mul_valid;
@@ -350,9 +350,9 @@ module wci_aco
   // from the passband without a product.
   always_comb begin
     if (step_q == StepSection1First) begin
-      feedback = (AccW'(residue1_q[0]) <<< 1) - AccW'(residue2_q[0]);
+      feedback = (AccW'($signed(residue1_q[0])) <<< 1) - AccW'($signed(residue2_q[0]));
     end else begin
-      feedback = (AccW'(residue1_q[1]) <<< 1) - AccW'(residue2_q[1]);
+      feedback = (AccW'($signed(residue1_q[1])) <<< 1) - AccW'($signed(residue2_q[1]));
     end
   end
 

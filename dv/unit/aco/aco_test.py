@@ -166,9 +166,11 @@ def build_biquad():
     p = s.play(1, [1, -1] * 150 + [s.rng.choice([-7, -5, -3, 3, 5, 7]) for _ in range(200)])
     p = s.play(p, [-1, -3] * 100 + [-5, 1] * 100)
 
-    # ties in section 2
+    # ties in section 2, before and after the residue of a tie has been fed back
     s.commit(p - 1, section1=passing, section2=half_integrator)
     p = s.play(p, [1, -1, 3, -3] * 100 + [-1] * 100)
+    s.commit(p - 1, section2=[UNITY // 2, 0, 0, 0, 0])
+    p = s.play(p, [2, 2, 1, 2, 2, -1, 2, 2, 3, 2, 2, -3] * 40)
 
     # both limits of section 1, exactly at and one step beyond each
     b0 = COEF_MAX
@@ -638,11 +640,13 @@ class Probes:
         def probed_crossover(x):
             p1, p2, w1, w2, y1, y2 = unit.filter_state
             coefficients = [list(section) for section in unit.sections]
+            residues = [list(pair) for pair in unit.residues]
             y, overflow = crossover(x)
             w = unit.filter_state[2]
             for index, (p, states) in enumerate(((x, (p1, p2, w1, w2)), (w, (w1, w2, y1, y2)))):
                 b0, b1, b2, a1, a2 = coefficients[index]
                 total = b0 * p + b1 * states[0] + b2 * states[1] - a1 * states[2] - a2 * states[3]
+                total += 2 * residues[index][0] - residues[index][1]
                 raw = (total + (1 << 15)) >> 16
                 marks = []
                 if total & 0xFFFF == 0x8000:

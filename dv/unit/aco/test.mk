@@ -1,7 +1,7 @@
 TESTS += test-aco
 
 ACO_CASES := biquad gain modulator enable changes fade_shift clocking
-ACO_RTL := rtl/lib/wci_clock_gate.sv rtl/lib/wci_mul.sv rtl/lib/wci_ram_1p.sv \
+ACO_RTL := rtl/lib/wci_clock_gate.sv rtl/lib/wci_mul.sv rtl/lib/wci_ram_1p.sv dv/formal/wci_aco_fade_sva.sv \
 	dv/lib/RM_IHPSG13_1P_256x16_c2_bm_bist.sv $(sort $(wildcard rtl/aco/*.sv))
 
 # The small build has no wci_aco, so only the large build is run. Every scenario runs and is
