@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work from the requirements and the plan alone. Concrete
 cases were worked through it, and only the faults that a case could show were reported. A second review of
 the plan added five cases, a later review of the wci_stim record path four more, a review of bilateral
-synchronization five more, and a later review of the bilateral lock and holdover three more. Every case below
+synchronization five more, a later review of the bilateral lock and holdover three more, and a review of
+the hybrid acoustic output three more. Every case below
 held for the plan as it was then, and the plan and the specification were changed as stated. The last
 column names the test or run that covers the case, or says that none exists yet.
 
@@ -244,3 +245,38 @@ and hop 32 with crystals up to 100 ppm apart.
      - An unlocked follower sends at most every other message opportunity, as the RTL already did, and
        the specification states it.
      - ``test-bil-overlap-lock``, ``test-bil-overlap-lock-100ppm``, ``test-bil`` (sending)
+
+The review of the hybrid acoustic output worked an enable, the choice of the input and a change of
+fitting through the sample schedule of wci_aco.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Enabling wci_aco with D = 200 and a 16-sample fade played 184 samples of never-written RAM, and
+       power-up values in the CIC integrators grew without bound and wrapped to a full-scale output.
+     - high
+     - An enable clears the filter, detector, interpolator and modulator states, and the fade-in starts
+       only after D + 1 new samples have been written. A read of a word not yet written in the fill gives
+       zero. The same holds after a delay change.
+     - ``test-top-aco-enable`` (D = 255 from random initial state, disable, re-enable with D = 200 after
+       old audio), ``test-top-aco-reset`` (D = 200 and 255 after a reset in mid-output), ``test-aco``
+       (enable and changes), the ``wci_aco_fade`` proof (no fade-in before D + 2 new samples)
+   * - Fed from the beamformer, the acoustic path got the differential pair's low-frequency loss (about
+       -21 dB at 250 Hz and -9 dB at 1 kHz for 10 mm spacing) with the microphone noise at +3 dB, losing
+       about 24 dB of signal to noise at 250 Hz.
+     - medium
+     - wci_aco takes the trimmed front microphone plus the accessory term.
+     - ``test-top-aco-response`` (tone sweep across the crossover at three levels with the beamformer
+       adaptive, levels against the model of the front-microphone path)
+   * - A gain table swap from 0 to +12 dB at a frame boundary multiplied the next sample by 4, a step of up
+       to 0.75 of full scale on a tone at -12 dB.
+     - low
+     - Table swaps and crossover coefficient commits take effect at the bottom of a fade, as a delay change
+       does.
+     - ``test-top-aco-tone`` (a table swap and a coefficient commit under a tone, no step above the fade's
+       own step), ``test-aco`` (changes)
