@@ -145,6 +145,11 @@ A seventh draw for the settle window of the lock rule, ``draw.py --units bil --r
 563d4d7`` (563d4d7 is the last commit before the change), took m55 (control) and m56 from 7 candidate
 lines. The rows were committed before any of them was run, and both were killed.
 
+An eighth draw for the hybrid acoustic output, ``draw.py --units aco fe ctl --rows 12 --changed-since
+da1369c`` (da1369c is the last commit before the feature), took eleven rows for wci_aco and one for
+wci_ctl (m57 to m68, 6 control rows). Its candidates were 243 lines of wci_aco, 22 of wci_ctl and 8 of
+wci_fe, so wci_fe got none. The rows were committed before any of them was run.
+
 All 48 rows build, and 24 of them are control rows. The last run, ``make mutants`` in the tree of a clean-clone
 ``.ci/run`` after its tests, killed 44 rows. m05 and m29 survived under their waivers, and m32 and m33
 survived as known issues with their proofs passing. The rows took 306 s of wall time with eight jobs. Before bilateral synchronization, the 30 rows took 257 s on an otherwise idle machine.
