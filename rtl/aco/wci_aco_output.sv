@@ -41,12 +41,9 @@ module wci_aco_output
   assign comb2 = (ACO_WORD_W + 2)'(comb1) - (ACO_WORD_W + 2)'(comb1_prev_q);
   assign comb3 = (ACO_WORD_W + 3)'(comb2) - (ACO_WORD_W + 3)'(comb2_prev_q);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sample_prev_q <= '0;
-      comb1_prev_q  <= '0;
-      comb2_prev_q  <= '0;
-    end else if (clear_i) begin
+  // datapath, so the enable's clear stands in for a reset
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
       sample_prev_q <= '0;
       comb1_prev_q  <= '0;
       comb2_prev_q  <= '0;
@@ -65,12 +62,8 @@ module wci_aco_output
 
   assign impulse = take_i ? IntegratorW'(comb3) : '0;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      integrator1_q <= '0;
-      integrator2_q <= '0;
-      integrator3_q <= '0;
-    end else if (clear_i) begin
+  always_ff @(posedge clk_i) begin
+    if (clear_i) begin
       integrator1_q <= '0;
       integrator2_q <= '0;
       integrator3_q <= '0;
