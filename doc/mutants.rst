@@ -149,6 +149,23 @@ An eighth draw for the hybrid acoustic output, ``draw.py --units aco fe ctl --ro
 da1369c`` (da1369c is the last commit before the feature), took eleven rows for wci_aco and one for
 wci_ctl (m57 to m68, 6 control rows). Its candidates were 243 lines of wci_aco, 22 of wci_ctl and 8 of
 wci_fe, so wci_fe got none. The rows were committed before any of them was run.
+``dv/mutants/run.py --units aco ctl`` then killed every row of the draw but three:
+
+* m58 runs the generate loop of the pending gain rows one row past the table. Verilator builds it with
+  an out-of-range warning and the extra row's writes fall outside the array, but slang, which reads the
+  RTL for lint, elaboration and synthesis, rejects it (index out of bounds). It does not build, so it
+  left the table.
+* m62 makes the fade shift clamp take 12 also when the shift equals 12, which gives the same value.
+  ``dv/mutants/m62.eqy`` proves with eqy that every output of the mutated wci_aco_fade equals that of
+  the original. Both waivers are taken, so m62 is listed as ``mutant-m62`` in ``dv/known_failures.txt``
+  and reported as a known issue, as m32 and m33 are.
+* m63 changed the reset value of a comb register of the interpolator, which the clear of every enable
+  overwrites before its first use, so no test could see it. The reset was dead logic on a datapath
+  register, and it was removed from the comb and integrator registers. The line is gone, so the row
+  left the table.
+
+The new live register of wci_ctl moved the statement of m30 from line 180 to 201, where the run could
+not place it by its text, so its line number was set to 201, and it was killed there.
 
 All 48 rows build, and 24 of them are control rows. The last run, ``make mutants`` in the tree of a clean-clone
 ``.ci/run`` after its tests, killed 44 rows. m05 and m29 survived under their waivers, and m32 and m33
@@ -488,6 +505,90 @@ places each of them by its text.
      - datapath
      - ``loop_d.shift = loop_q.shift - 1'b1;``
      - ``loop_d.shift = loop_q.shift - 1'b0;``
+     - killed
+   * - m55
+     - bil
+     - ``wci_bil.sv:342``
+     - control
+     - ``assign run_next   = !run_counts ? '0 : loop_q.run == '1 ? loop_q.run : loop_q.run + 1'b1;``
+     - ``assign run_next   = run_counts ? '0 : loop_q.run == '1 ? loop_q.run : loop_q.run + 1'b1;``
+     - killed
+   * - m56
+     - bil
+     - ``wci_bil.sv:339``
+     - datapath
+     - ``assign magnitude  = loop_q.phase < 0 ? -loop_q.phase : loop_q.phase;``
+     - ``assign magnitude  = loop_q.phase < 0 ? +loop_q.phase : loop_q.phase;``
+     - killed
+   * - m57
+     - aco
+     - ``wci_aco.sv:518``
+     - control
+     - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) ||``
+     - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) &&``
+     - killed
+   * - m59
+     - aco
+     - ``wci_aco_output.sv:73``
+     - control
+     - ``end else if (clear_i) begin``
+     - ``end else if (!(clear_i)) begin``
+     - killed
+   * - m60
+     - aco
+     - ``wci_aco_output.sv:128``
+     - control
+     - ``overload_q <= 1'b0;``
+     - ``overload_q <= 1'b1;``
+     - killed
+   * - m61
+     - aco
+     - ``wci_aco_fade.sv:70``
+     - control
+     - ``clear_o  = 1'b0;``
+     - ``clear_o  = 1'b1;``
+     - killed
+   * - m62
+     - aco
+     - ``wci_aco_fade.sv:55``
+     - datapath
+     - ``assign shift     = (fade_shift_i > 4'(FadeShiftMax)) ? 4'(FadeShiftMax) : fade_shift_i;``
+     - ``assign shift     = (fade_shift_i >= 4'(FadeShiftMax)) ? 4'(FadeShiftMax) : fade_shift_i;``
+     - survived, equivalent, known issue
+   * - m64
+     - aco
+     - ``wci_aco_level.sv:109``
+     - datapath
+     - ``for (int index = 1; index < EnvelopeW; index++) begin``
+     - ``for (int index = 1; index <= EnvelopeW; index++) begin``
+     - killed
+   * - m65
+     - aco
+     - ``wci_aco.sv:431``
+     - datapath
+     - ``write_addr_q <= write_addr_q + 1'b1;``
+     - ``write_addr_q <= write_addr_q + 1'b0;``
+     - killed
+   * - m66
+     - aco
+     - ``wci_aco_output.sv:52``
+     - datapath
+     - ``comb2_prev_q  <= '0;``
+     - ``comb2_prev_q  <= '1;``
+     - killed
+   * - m67
+     - aco
+     - ``wci_aco_output.sv:50``
+     - datapath
+     - ``sample_prev_q <= '0;``
+     - ``sample_prev_q <= '1;``
+     - killed
+   * - m68
+     - ctl
+     - ``wci_ctl_regs.sv:463``
+     - control
+     - ``aco_overload_d = 1'b1;``
+     - ``aco_overload_d = 1'b0;``
      - killed
 
 Row m16 survived its first run because no test looked at ``status_o.stimulating``. The wci_stim
