@@ -1022,19 +1022,19 @@ Results
      - all
    * - Response within 0.1 dB of the double-precision model, 125 Hz to the crossover, within 60 dB of full
        scale
-     - 0.002 dB at most over 9 tones from -5.3 to -58.7 dB
+     - 0.007 dB at most over 9 tones from -5.3 to -58.7 dB
      - aco-response
    * - SINAD at least 80 dB, 100 Hz to 2 kHz, 500 Hz at -6 dB of the stable range
-     - 104.0 dB (x_m amplitude 12,229)
+     - 102.2 dB (x_m amplitude 12,229)
      - aco-tone
    * - Delay (T - H) + 200 cycles plus D sample periods
      - 274, 4,274 and 1,020,274 cycles for D = 0, 1 and 255 (handover at c = 51, take at c = 125)
      - aco-delay
    * - Activity with the acoustic output on
-     - 1.58 % of 28,207 flops over 40 ms, wci_aco at 26.2 edges per 1,000 cycles
+     - 1.58 % of 28,271 flops over 40 ms, wci_aco at 26.2 edges per 1,000 cycles
      - aco-activity
    * - No edge at wci_fft, wci_feat and wci_tree after 100 ms of silence
-     - None over the 12.5 ms before the wake, wci_aco running
+     - None over the 7.6 ms before the wake, wci_aco running
      - aco-sleep
 
 Limits
