@@ -76,7 +76,8 @@ Exclusions
 
 ``dv/coverage/exclusions.txt`` holds one range per line, as ``rtl/<path>:<first>[-<last>]`` followed
 by the reason. An excluded line leaves the line count and an excluded branch leaves the branch count.
-Lines starting with ``#`` are comments.
+A cover point whose statement stands on an excluded line is reported as excluded and is not required
+to be hit. Lines starting with ``#`` are comments.
 
 .. list-table::
    :header-rows: 1
@@ -96,6 +97,10 @@ Lines starting with ``#`` are comments.
      - Default item of the schedule case, as above with seven states
    * - ``rtl/stim/wci_stim_sched.sv:283``
      - Default item of the step case, as above with five states
+   * - ``rtl/aco/wci_aco_output.sv:142``
+     - Cover point of a modulator overload. The input limit to the stable range prevents it, and the
+       unit and top-level tests reach at most 0.62 and 0.44 of the two integrator bounds. The clear
+       rule is left to the assertion ``overload_clears_a`` and to the unit test's own modulator rule
 
 The simulation-only blocks under ```ifndef SYNTHESIS`` are not excluded, because every one of their
 lines is reached. The entries of the gain table are not excluded either. They are reachable for other

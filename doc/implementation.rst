@@ -523,11 +523,13 @@ Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=smal
 build) and checked with ``make pnr-report``. Every layout in the tables below uses ``syn/make_tracks.tcl``.
 They were made three at a time with two to four threads each, in several copies of the repository:
 
-* The layouts of ``wci_ctl`` of both builds ran with ``make pnr-<build>-ctl NUM_CORES=2`` in a copy
-  checked out at commit cad5797, and the layout of ``wci_bil`` ran in the same way in a copy at b663a56.
-  At cad5797 the ``rtl/`` and ``syn/`` folders differ from the current tree only in cover points of
-  ``wci_bil``, which synthesis leaves out. At b663a56 they differ from it also in the reset values of the
-  BIL block, which only ``wci_ctl`` uses, so both layouts stand for the current RTL.
+* The layouts of ``wci_ctl`` of both builds and of the large-build ``wci_fe`` ran side by side with
+  ``make pnr-<build>-<unit> NUM_CORES=2`` in one copy checked out at a5fcebd, which has the registers of
+  the acoustic output in ``wci_ctl`` and the acoustic sample in ``wci_fe``. Since then the ``rtl/``
+  folders of these units and of the library modules they use have not changed, and the package has only
+  gained the state type of wci_aco, so these layouts stand for the current RTL.
+* The layout of ``wci_bil`` ran with ``make pnr-large-bil NUM_CORES=2`` in a copy at b663a56, whose
+  ``rtl/bil`` folder equals the current one.
 * The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
   copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
   and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders
@@ -593,16 +595,16 @@ Large build
      - +0.358 / +0.190
      - pass
    * - ``wci_ctl``
-     - 11,482
-     - 546,772
-     - +2.562 / +5.145
-     - +0.177 / +0.144
+     - 14,319
+     - 705,130
+     - +2.846 / +5.208
+     - +0.329 / +0.183
      - pass
    * - ``wci_fe``
-     - 11,934
-     - 483,296
-     - +0.911 / +5.634
-     - +0.469 / +0.181
+     - 11,910
+     - 480,415
+     - +1.254 / +5.565
+     - +0.467 / +0.192
      - pass
    * - ``wci_sel``
      - 12,749
@@ -696,10 +698,10 @@ Small build
      - +0.462 / +0.192
      - pass
    * - ``wci_ctl``
-     - 11,752
-     - 550,824
-     - +1.861 / +5.091
-     - +0.304 / +0.172
+     - 13,999
+     - 699,256
+     - +1.315 / +5.168
+     - +0.228 / +0.161
      - pass
    * - ``wci_feat``
      - 12,669

@@ -199,17 +199,18 @@ def code_coverage(points, ranges):
 
 # cover points declared in rtl/ against the recorded ones
 
-def cover_points(points):
+# a cover point on an excluded line counts as excluded, whether it was hit or not
+def cover_points(points, ranges):
     declared = []
     for source in sorted((ROOT / "rtl").rglob("*.sv")):
         relative = source.relative_to(ROOT).as_posix()
         for number, text in enumerate(source.read_text().splitlines(), start=1):
             match = COVER_MACRO.search(text)
             if match:
-                declared.append(("cover", relative, match.group(1)))
+                declared.append(("cover", relative, match.group(1), excluded(ranges, relative, number)))
             match = COVERGROUP.match(text)
             if match:
-                declared.append(("covergroup", relative, match.group(1)))
+                declared.append(("covergroup", relative, match.group(1), excluded(ranges, relative, number)))
 
     property_counts = defaultdict(int)
     bin_counts = defaultdict(int)
@@ -221,16 +222,16 @@ def cover_points(points):
             bin_counts[(p["f"], group, p.get("h", ""))] += p["count"]
 
     results = []
-    for kind, source, name in declared:
+    for kind, source, name, out in declared:
         if kind == "cover":
             count = property_counts.get((source, name))
-            results.append((source, name, count))
+            results.append((source, name, count, out))
             continue
         bins = {h: c for (f, g, h), c in bin_counts.items() if f == source and g == name}
         if not bins:
-            results.append((source, name, None))
+            results.append((source, name, None, out))
         for h, c in sorted(bins.items()):
-            results.append((source, h, c))
+            results.append((source, h, c, out))
     return results
 
 
@@ -258,11 +259,14 @@ def report(args, used, left_out, units, missed_lines, excluded_lines, excluded_b
     out.append("excluded: %d lines and %d branches in %d ranges" % (excluded_lines, excluded_branches, len(ranges)))
 
     out.append("")
-    hit = [c for c in covers if c[2]]
-    missed = [c for c in covers if not c[2]]
-    out.append("cover points: %d hit, %d missed" % (len(hit), len(missed)))
-    for source, name, count in covers:
+    hit = [c for c in covers if c[2] and not c[3]]
+    missed = [c for c in covers if not c[2] and not c[3]]
+    left = [c for c in covers if c[3]]
+    out.append("cover points: %d hit, %d missed, %d excluded" % (len(hit), len(missed), len(left)))
+    for source, name, count, out_of_plan in covers:
         state = "not recorded" if count is None else ("missed" if count == 0 else "hit %d" % count)
+        if out_of_plan:
+            state = "excluded, " + state
         out.append("  %-24s %-40s %s" % (name, source, state))
 
     out.append("")
@@ -306,11 +310,11 @@ def main():
             raise Broken("no passing test left a coverage file")
         points = read_points(merge(used, args.out))
         units, missed_lines, excluded_lines, excluded_branches = code_coverage(points, ranges)
+        covers = cover_points(points, ranges)
         stale = [r for r in ranges if not r["used"]]
         if stale:
             raise Broken("exclusions that match no coverage point: %s" % ", ".join(
                 "%s:%d-%d" % (r["file"], r["first"], r["last"]) for r in stale))
-        covers = cover_points(points)
         shortfall = report(args, used, left_out, units, missed_lines, excluded_lines, excluded_branches,
                            ranges, covers)
     except Broken as error:
