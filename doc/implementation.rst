@@ -218,9 +218,8 @@ Results
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The synthesis
-figures of the whole block were taken in a copy of the repository at commit d883172, whose ``syn/``
-folder equals that of the current tree and whose ``rtl/`` folder differs from it only in cover points of
-``wci_bil``, which synthesis leaves out.
+figures of the whole block were taken in a copy of the repository at commit 068ff43, whose ``rtl/`` and
+``syn/`` folders equal those of the current tree.
 
 Large build
 -----------
@@ -232,25 +231,25 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 166,676
+     - 183,355
      - ``make synth``
    * - Area, standard cells
-     - 2.83 mm²
+     - 3.13 mm²
      - ``make synth``
-   * - Area, SRAM macros (2 x 256x48, 8 x 512x32)
-     - 0.78 mm²
+   * - Area, SRAM macros (2 x 256x48, 8 x 512x32, 1 x 256x16)
+     - 0.81 mm²
      - ``make synth``
    * - Flops
-     - 25,865
+     - 28,589
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
-     - 572
+     - 667
      - ``make synth``
    * - Worst setup slack, slow corner
-     - +3.474 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
+     - +3.412 ns (``pdm_data_i[1]`` to a CIC integrator of ``wci_pdm``)
      - ``make synth``
    * - Worst register-to-register slack, slow corner
-     - +4.078 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
+     - +4.374 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
      - ``make synth``
    * - Total negative slack, slow corner
      - 0 ns
@@ -276,22 +275,22 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 163,886
+     - 167,088
      - ``make synth SYN_BUILD=small``
    * - Area, standard cells
-     - 3.11 mm²
+     - 3.18 mm²
      - ``make synth SYN_BUILD=small``
    * - Area, SRAM macros (2 x 256x48)
      - 0.14 mm²
      - ``make synth SYN_BUILD=small``
    * - Flops
-     - 33,293
+     - 34,079
      - ``make synth SYN_BUILD=small``
    * - Clock gates
-     - 1,002
+     - 1,062
      - ``make synth SYN_BUILD=small``
    * - Worst setup slack, slow corner
-     - +3.946 ns (``pdm_data_i`` to a CIC integrator)
+     - +3.854 ns (``pdm_data_i`` to a CIC integrator)
      - ``make synth SYN_BUILD=small``
    * - Worst register-to-register slack, slow corner
      - +4.078 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
@@ -311,7 +310,8 @@ Yosys statistics per unit module in ``synth_stat.txt`` and agree with the count 
 Every flop of the netlist is an ``sg13g2_dfrbpq_1``. A unit flop is clocked when the unit clock gate in the
 top is enabled, and a flop counted as behind a local gate is clocked only when a gate inside the unit is
 enabled as well (a flop RAM row on a write, for example). ``wci_ctl`` has no unit gate and its other flops
-are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain their SRAM macros.
+are clocked in every cycle. The areas of ``wci_fft``, ``wci_tree`` and ``wci_aco`` contain their SRAM
+macros.
 
 .. list-table::
    :header-rows: 1
@@ -321,49 +321,49 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
      - Behind a local gate
      - Area (µm²)
    * - ``wci_ctl``
-     - 2,345
-     - 2,038
-     - 174,818
+     - 3,133
+     - 2,806
+     - 225,279
    * - ``wci_pdm``
      - 2,613
      - 1,564
-     - 263,905
+     - 265,235
    * - ``wci_fe``
-     - 809
+     - 830
      - 0
-     - 148,830
+     - 151,570
    * - ``wci_fft``
      - 3,117
      - 2,560
-     - 439,968
+     - 452,056
    * - ``wci_env``
      - 3,464
      - 1,950
-     - 373,971
+     - 372,825
    * - ``wci_feat``
      - 952
      - 0
-     - 194,100
+     - 201,766
    * - ``wci_tree``
      - 1,119
      - 0
-     - 795,478
+     - 795,962
    * - ``wci_arb``
      - 165
      - 0
-     - 25,718
+     - 26,761
    * - ``wci_sel``
      - 1,809
      - 720
-     - 191,466
+     - 192,030
    * - ``wci_map``
      - 5,782
      - 5,276
-     - 426,722
+     - 428,122
    * - ``wci_stim``
      - 2,650
      - 0
-     - 446,587
+     - 447,078
    * - ``wci_link``
      - 742
      - 0
@@ -371,15 +371,11 @@ are clocked in every cycle. The areas of ``wci_fft`` and ``wci_tree`` contain th
    * - ``wci_bil``
      - 295
      - 0
-     - 59,197
-   * - top level (``wci_reset_sync``)
-     - 3
-     - 0
-     - 
-   * - total
-     - 25,865
-     - 14,108
-     -
+     - 60,123
+   * - ``wci_aco``
+     - 1,915
+     - 1,204
+     - 253,539
 
 Units alone
 -----------

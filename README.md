@@ -97,9 +97,9 @@ timed by `make synth` of the whole block.
 
 ## Status
 
-Release 1.0 with bilateral synchronization, the first feature after it. Every feature above is in the
-RTL, the small build with the sizes and options of its list item, every test passes, and every unit of
-both builds has a passing layout. The latency and activity targets are measured on a single processor
+Release 1.0 with bilateral synchronization and the hybrid acoustic output, the first two features after
+it. Every feature above is in the RTL, the small build with the sizes and options of its list item, every
+test passes, and every unit of both builds has a passing layout. The latency and activity targets are measured on a single processor
 and on a locked follower. The specification bounds the record timing of wci_stim over its legal
 settings, and the top-level tests measure the worst cases against those bounds.
 
@@ -119,11 +119,16 @@ corruption of data, or a hang.
 | Enabled flop-cycles, same workload and basis over 80 ms | | 1.60 % of 25,514 flops, wci_bil without a clock edge in the window. The 14,118 flops behind row and table gates add 0.004 %, and every row and table gate meets its own edge count for a window without writes (none, or the count that follows from the samples) | `test-top-activity` |
 | Edges of a table row written inside the window | equal to the writes, none at the other rows | 2 edges for 2 writes to one electrode map row, none at the other 21 | `test-top-activity-row-write` |
 | Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 %, with 256 of the 1,279 sample periods of the window corrected by a cycle, the follower locked 32.6 ms before the window | `test-bil-activity` |
-| Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none | `test-top-dr8-sleep` |
+| Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none, and none with the acoustic output on, which keeps running through the sleep | `test-top-dr8-sleep`, `test-top-aco-sleep` |
+| Enabled flop-cycles with the acoustic output on, same workload as `test-top-activity` (8 of 22 channels at 900 pulses per second, speech), probed gates | at most 8 % | 1.58 % of 28,271 flops over 40 ms, wci_aco clocked in 26.2 of every 1,000 cycles | `test-top-aco-activity` |
+| Acoustic tone levels at the modulator input x_m, 125 Hz to the crossover, within 60 dB of full scale, against a double-precision model with the same quantized coefficients and gains | within 0.1 dB | RTL: 0.007 dB over 9 tones at -5.3 to -58.7 dB through the front microphone, beamformer adaptive, 1 kHz crossover. Model: 0.019 dB over 90 tones down to -60 dB with Linkwitz-Riley crossovers at 250 Hz, 500 Hz and 1 kHz and Butterworth at 500 Hz and 1 kHz. The RTL equals the bit-exact model at every PDM tick in every acoustic test | `test-top-aco-response`, `test-aco-model` |
+| Signal to noise and distortion of the receiver bit stream decimated to 16 kHz, 100 Hz to 2 kHz, 500 Hz tone at -6 dB of the modulator's stable input range | at least 80 dB | 102.2 dB on the RTL (x_m amplitude 12,229), 99.3 dB on the model (12,288) | `test-top-aco-tone`, `test-aco-model` |
+| Delay from the wci_fe handover to the first modulator bit it affects | exactly D sample periods plus the stated 274 cycles | 274, 4,274 and 1,020,274 cycles for D = 0, 1 and 255, with D changed in mid-stream | `test-top-aco-delay` |
+| Acoustic output samples after an enable, a disable and a setting change, in the decimated receiver output | no step above the fade's own step, nothing from unwritten RAM or power-up values | met after enables with D = 200 and 255 from random initial state, a re-enable after old audio, a reset in mid-output, a table swap and a coefficient commit under a tone. `rcv_en_o` rose exactly one sample period before the first audible sample | `test-top-aco-enable`, `test-top-aco-reset`, `test-top-aco-tone`, `test-aco` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
-| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.47 ns large, +3.95 ns small | `synth` |
-| Cells, flops and area, large build | | 166,676 cells, 25,865 flops, 572 clock gates, 3.61 mm2 with the 10 SRAM macros | `synth` |
-| Cells and flops, small build | | 163,886 cells, 33,293 flops (tree images in flops), 2 SRAM macros | `synth SYN_BUILD=small` |
+| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.41 ns large, +3.85 ns small | `synth` |
+| Cells, flops and area, large build | | 183,355 cells, 28,589 flops (1,915 in wci_aco), 667 clock gates, 3.94 mm2 with the 11 SRAM macros | `synth` |
+| Cells and flops, small build | | 167,088 cells, 34,079 flops (tree images in flops), 1,062 clock gates, 2 SRAM macros | `synth SYN_BUILD=small` |
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 13 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.144 ns (wci_ctl, fast corner). Small build: the 11 units of its own, with the least setup slack +1.215 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_bil (5,114 instances, setup +2.674 ns, hold +0.149 ns) and of wci_ctl (large 11,482 instances, +2.562 and +0.144 ns, small 11,752 instances, +1.861 and +0.172 ns) are on the current RTL, and the two builds' netlists of wci_bil were compared equal again with `cmp`, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | e2e-hop16 (large, traces equal over 4,745,352 cycles), e2e-small (small, 4,737,808 cycles) and telemetry (both builds) pass on the netlists of the current RTL | `gl-test`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
