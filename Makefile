@@ -217,6 +217,11 @@ activity-full: $(BUILD_DIR)/activity-full/sim.status
 	@tail -n 6 $(BUILD_DIR)/activity-full/sim.log
 	$(TOP_CHECK) activity-full large $(BUILD_DIR)/activity-full `cat $<`
 
+.PHONY: activity-full-aco
+activity-full-aco: $(BUILD_DIR)/activity-full-aco/sim.status
+	@tail -n 6 $(BUILD_DIR)/activity-full-aco/sim.log
+	$(TOP_CHECK) activity-full-aco large $(BUILD_DIR)/activity-full-aco `cat $<`
+
 # coverage
 COVERAGE ?= 1
 COVERAGE_RUNS := \

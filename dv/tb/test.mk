@@ -252,6 +252,12 @@ $(eval $(call TOP_PROGRAM,activity-full,large))
 $(BUILD_DIR)/activity-full/sim.status: $(BUILD_DIR)/activity-bin/Vwci_tb $(BUILD_DIR)/activity-full/program.txt
 	$(call sim_run,$(BUILD_DIR)/activity-full,$(BUILD_DIR)/activity-bin/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/activity-full/program.txt,$(ACTIVITY_FULL_LIMIT))
 
+# the same workload with the acoustic output on
+$(eval $(call TOP_PROGRAM,activity-full-aco,large))
+
+$(BUILD_DIR)/activity-full-aco/sim.status: $(BUILD_DIR)/activity-bin/Vwci_tb $(BUILD_DIR)/activity-full-aco/program.txt
+	$(call sim_run,$(BUILD_DIR)/activity-full-aco,$(BUILD_DIR)/activity-bin/Vwci_tb,$(TOP_SIM_ARGS),$(BUILD_DIR)/activity-full-aco/program.txt,$(ACTIVITY_FULL_LIMIT))
+
 # both binaries at once, and every program
 .PHONY: top-builds top-runs
 top-builds: $(BUILD_DIR)/top-large/Vwci_tb $(BUILD_DIR)/top-small/Vwci_tb \

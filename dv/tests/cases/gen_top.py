@@ -1327,6 +1327,7 @@ TESTS = {
     "aco-reset": (t_aco_reset, 55),
     "aco-sleep": (t_aco_sleep, 56),
     "aco-activity": (t_aco_activity, 57),
+    "activity-full-aco": (lambda t: t_aco_activity(t, window_ms=500), 59),
     "aco-small": (t_aco_small, 58),
 }
 
