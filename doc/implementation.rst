@@ -526,6 +526,9 @@ They were made three at a time with two to four threads each, in several copies 
   gained the state type of wci_aco, so these layouts stand for the current RTL.
 * The layout of ``wci_bil`` ran with ``make pnr-large-bil NUM_CORES=2`` in a copy at b663a56, whose
   ``rtl/bil`` folder equals the current one.
+* The layouts of ``wci_aco`` and of the small-build ``wci_fe`` ran with ``make pnr-<build>-<unit>`` (four
+  and two threads) in a copy at 068ff43, whose ``rtl/`` and ``syn/`` folders equal those of the current
+  tree, beside both syntheses of the whole block.
 * The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
   copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
   and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders
@@ -644,6 +647,12 @@ Large build
      - +2.674 / +5.330
      - +0.370 / +0.149
      - pass
+   * - ``wci_aco`` (one SRAM macro)
+     - 16,855
+     - 789,512
+     - +0.011 / +3.603
+     - +0.462 / +0.191
+     - pass
 
 Small build
 ~~~~~~~~~~~
@@ -682,10 +691,10 @@ Small build
      - +0.399 / +0.172
      - pass
    * - ``wci_fe``
-     - 7,937
-     - 324,006
-     - +1.215 / +5.675
-     - +0.379 / +0.175
+     - 7,949
+     - 324,490
+     - +1.017 / +5.745
+     - +0.361 / +0.162
      - pass
    * - ``wci_sel``
      - 11,867
@@ -750,7 +759,11 @@ so its elapsed times are long. It converged in one pass (5,009, 1,849, 1,727, 58
 minutes of detailed routing and 69 minutes for the whole flow. Both ran with two threads.
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
-slack is 0 at both corners. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
+slack is 0 at both corners. The least setup slack of ``wci_aco``, +0.011 ns at the slow corner, is on the
+path from the committed coefficients at ``section_i`` through the comparison with the applied copy to
+``status_o.settled``. Laid out alone, that path runs from an input to an output and keeps 40 % of the
+period. In the block it runs from the committed registers of ``wci_ctl`` to its read data register and
+is timed by ``make synth`` of the whole block, whose worst setup slack is +3.412 ns. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
 +0.03 ns after global routing in an earlier run with the platform's tracks.
 
 The effective period of ``wci_stim`` was registered after a layout of the large-build unit had only
