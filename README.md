@@ -152,7 +152,13 @@ corruption of data, or a hang.
 
 | Issue | Reason |
 |---|---|
-| Mutants m32 and m33 survive | Both are equivalent (proved by `dv/mutants/m32.eqy` and `dv/mutants/m33.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
+| Mutants m32, m33 and m62 survive | All three are equivalent (proved by `dv/mutants/m32.eqy`, `dv/mutants/m33.eqy` and `dv/mutants/m62.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
+| The overload rule of the acoustic modulator is never reached in simulation, and its cover point is excluded from the coverage target | The modulator input is limited to the stable range, where the unit and top-level tests reach at most 0.62 and 0.44 of the two integrator bounds and no legal input reaches them. The clear of both integrators is checked only by the assertion `overload_clears_a` and by the unit test's own modulator rule on the observed modulator input, and OVERLOAD and interrupt 11 only as staying zero |
+| Gain table entry 31 of the acoustic output is never used, and entry 30 only as the upper entry of the interpolation | The envelope of a 16-bit word stays below 2^23, so the table index is at most 29 (Washoe-CI interface specification, section Gain, ceiling and fade) |
+| The acoustic tests have no gates-open comparison | Their exact count of wci_aco clock edges against the cycles that need the clock stands in for it and catches both missing and extra edges |
+| The fade check of the acoustic tests allows 8 LSB of receiver noise in the decimated output | After a burst the idle modulator gives small tones of about 2 LSB (about -84 dB of full scale) near 3.2 and 6.6 kHz. The modulator input itself is compared bit for bit with the model at every tick |
+| The acoustic delay is measured against a model run with the onset word set to zero, not from the pins alone | The first bit that flips on `rcv_data_o` comes up to 20 ticks after the first tick that the onset affects, so the pins alone cannot time it exactly |
+| The SETTLED status of wci_aco is combinational from the committed coefficients | Laid out alone, the path from `section_i` through the comparison with the applied copy to `status_o` keeps +0.011 ns of setup slack. In the block it ends at the read data register of wci_ctl and has +3.41 ns or more in the synthesis of the whole block, but no layout times it with wires |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
 | No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Washoe-CI interface specification, section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
