@@ -86,7 +86,7 @@ bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy.
 
 The release targets run outside CI: `make synth` (the whole block), `make pnr` (the layout of every
 unit of both builds, each checked by `make pnr-report`), `make gl-test` and `make gl-reset` (the synthesized netlist), and
-`make activity-full` (the 0.5 s activity workload), `make bil-full` (the three 300 ms lock runs of
+`make activity-full` and `make activity-full-aco` (the 0.5 s activity workload, the second with the acoustic output on), `make bil-full` (the three 300 ms lock runs of
 bilateral synchronization) and `make bil-sweep` (the whole sweep of the loop settings in the model). They need the OpenROAD flow scripts (`FLOW_HOME`,
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
