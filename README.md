@@ -120,7 +120,7 @@ corruption of data, or a hang.
 | Edges of a table row written inside the window | equal to the writes, none at the other rows | 2 edges for 2 writes to one electrode map row, none at the other 21 | `test-top-activity-row-write` |
 | Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 %, with 256 of the 1,279 sample periods of the window corrected by a cycle, the follower locked 32.6 ms before the window | `test-bil-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none, and none with the acoustic output on, which keeps running through the sleep | `test-top-dr8-sleep`, `test-top-aco-sleep` |
-| Enabled flop-cycles with the acoustic output on, same workload as `test-top-activity` (8 of 22 channels at 900 pulses per second, speech), probed gates | at most 8 % | 1.58 % of 28,271 flops over 40 ms, wci_aco clocked in 26.2 of every 1,000 cycles | `test-top-aco-activity` |
+| Enabled flop-cycles with the acoustic output on, same workload and basis (8 of 22 channels at 900 pulses per second, speech), probed gates | at most 8 % over 0.5 s | 1.58 % of 28,271 flops over 0.5 s, with wci_aco clocked in 26.2 of every 1,000 cycles and its output equal to the model at all 652,907 ticks, and 1.58 % over 40 ms in `make test` | `activity-full-aco`, `test-top-aco-activity` |
 | Acoustic tone levels at the modulator input x_m, 125 Hz to the crossover, within 60 dB of full scale, against a double-precision model with the same quantized coefficients and gains | within 0.1 dB | RTL: 0.007 dB over 9 tones at -5.3 to -58.7 dB through the front microphone, beamformer adaptive, 1 kHz crossover. Model: 0.019 dB over 90 tones down to -60 dB with Linkwitz-Riley crossovers at 250 Hz, 500 Hz and 1 kHz and Butterworth at 500 Hz and 1 kHz. The RTL equals the bit-exact model at every PDM tick in every acoustic test | `test-top-aco-response`, `test-aco-model` |
 | Signal to noise and distortion of the receiver bit stream decimated to 16 kHz, 100 Hz to 2 kHz, 500 Hz tone at -6 dB of the modulator's stable input range | at least 80 dB | 102.2 dB on the RTL (x_m amplitude 12,229), 99.3 dB on the model (12,288) | `test-top-aco-tone`, `test-aco-model` |
 | Delay from the wci_fe handover to the first modulator bit it affects | exactly D sample periods plus the stated 274 cycles | 274, 4,274 and 1,020,274 cycles for D = 0, 1 and 255, with D changed in mid-stream | `test-top-aco-delay` |
