@@ -164,12 +164,21 @@ wci_fe, so wci_fe got none. The rows were committed before any of them was run.
   register, and it was removed from the comb and integrator registers. The line is gone, so the row
   left the table.
 
+The same change turned the line of m59 (``end else if (clear_i) begin`` of the integrators, killed in
+that run) into ``if (clear_i) begin``, so m59 left the table as well. A ninth draw, ``draw.py --units aco
+--rows 2 --changed-since e6d32f1`` (e6d32f1 is the commit of the eighth draw), found the two changed
+lines of the interpolator, which carry the same text, and took one control row on them (m69). It was
+committed before it was run, and it was killed.
+
 The new live register of wci_ctl moved the statement of m30 from line 180 to 201, where the run could
 not place it by its text, so its line number was set to 201, and it was killed there.
 
-All 48 rows build, and 24 of them are control rows. The last run, ``make mutants`` in the tree of a clean-clone
-``.ci/run`` after its tests, killed 44 rows. m05 and m29 survived under their waivers, and m32 and m33
-survived as known issues with their proofs passing. The rows took 306 s of wall time with eight jobs. Before bilateral synchronization, the 30 rows took 257 s on an otherwise idle machine.
+All 58 rows build, and 29 of them are control rows. The last whole run, ``make mutants`` in the tree of a
+clean-clone ``.ci/run`` after its tests, was made on the table with m59 and before the ninth draw. It
+killed 52 of its 58 rows. m05 and m29 survived under their waivers, m32, m33 and m62 survived as known
+issues with their proofs passing, and m59 was reported as line gone, which failed the run. The rows took
+536 s of wall time with eight jobs. m69 was then run alone and killed. Before bilateral synchronization,
+the 30 rows took 257 s on an otherwise idle machine.
 Several rows were drawn on lines that later edits moved (m33 from 41 to 43, for example), and the run
 places each of them by its text.
 
@@ -527,13 +536,6 @@ places each of them by its text.
      - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) ||``
      - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) &&``
      - killed
-   * - m59
-     - aco
-     - ``wci_aco_output.sv:73``
-     - control
-     - ``end else if (clear_i) begin``
-     - ``end else if (!(clear_i)) begin``
-     - killed
    * - m60
      - aco
      - ``wci_aco_output.sv:128``
@@ -589,6 +591,13 @@ places each of them by its text.
      - control
      - ``aco_overload_d = 1'b1;``
      - ``aco_overload_d = 1'b0;``
+     - killed
+   * - m69
+     - aco
+     - ``wci_aco_output.sv:66``
+     - control
+     - ``if (clear_i) begin``
+     - ``if (!(clear_i)) begin``
      - killed
 
 Row m16 survived its first run because no test looked at ``status_o.stimulating``. The wci_stim

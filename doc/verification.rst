@@ -790,13 +790,17 @@ add 0.004 % over 80 ms, almost all of it through the half-band delay lines.
      - Pulses per second per selected channel
      - Make target
    * - 80 ms
-     - 1.60 % of 25,514 flops
+     - 1.51 % of 28,271 flops
      - 949
      - ``test-top-activity``
    * - 0.5 s
-     - 1.60 % of 25,514 flops
+     - 1.51 % of 28,271 flops
      - 941
      - ``activity-full``
+   * - 0.5 s, acoustic output on
+     - 1.58 % of 28,271 flops
+     - 948
+     - ``activity-full-aco``
 
 Gates-open runs
 ---------------
@@ -1892,8 +1896,8 @@ log check of wci_bil rejected the cfg lines of both sides (11 fields expected, 1
        2,399 or 2,400 cycles after their boundaries
      - ``test-bil-latency``
    * - Enabled flop-cycles over 80 ms, probed at every clock gate
-     - 1.60 %
-     - 1.62 %, with 265 of the 1,279 sample periods of the window corrected by a cycle
+     - 1.51 %
+     - 1.53 %, with 256 of the 1,279 sample periods of the window corrected by a cycle
      - ``test-bil-activity``
 
 In both tests the activity check counts wci_bil at the edges of its own gate. In test-top-activity the role

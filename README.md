@@ -110,15 +110,15 @@ corruption of data, or a hang.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 88 of 88 passed in the last `.ci/run` on a clean clone (13 unit tests, 48 top-level tests, 5 gates-open comparisons, 20 two-processor tests, the self-test of the bil model and the short sweep of the loop settings) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 99 of 99 passed in the last `.ci/run` on a clean clone (14 unit tests, 57 top-level tests, 5 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency` |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
 | Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), edges counted at every clock gate instance (unit, row and table gates) and weighted by the flops that Yosys places behind it after `proc` and `flatten` | at most 8 % over 0.5 s | 1.51 % of 28,271 flops over 0.5 s, with the acoustic output off | `activity-full` |
-| Enabled flop-cycles, same workload and basis over 80 ms | | 1.60 % of 25,514 flops, wci_bil without a clock edge in the window. The 14,118 flops behind row and table gates add 0.004 %, and every row and table gate meets its own edge count for a window without writes (none, or the count that follows from the samples) | `test-top-activity` |
+| Enabled flop-cycles, same workload and basis over 80 ms | | 1.51 % of 28,271 flops, wci_bil and wci_aco without a clock edge in the window. 16,090 of the flops sit behind row and table gates, and every row and table gate meets its own edge count for a window without writes (none, or the count that follows from the samples) | `test-top-activity` |
 | Edges of a table row written inside the window | equal to the writes, none at the other rows | 2 edges for 2 writes to one electrode map row, none at the other 21 | `test-top-activity-row-write` |
-| Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.62 %, with 256 of the 1,279 sample periods of the window corrected by a cycle, the follower locked 32.6 ms before the window | `test-bil-activity` |
+| Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.53 %, with 256 of the 1,279 sample periods of the window corrected by a cycle, the follower locked 32.6 ms before the window | `test-bil-activity` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none, and none with the acoustic output on, which keeps running through the sleep | `test-top-dr8-sleep`, `test-top-aco-sleep` |
 | Enabled flop-cycles with the acoustic output on, same workload and basis (8 of 22 channels at 900 pulses per second, speech), probed gates | at most 8 % over 0.5 s | 1.58 % of 28,271 flops over 0.5 s, with wci_aco clocked in 26.2 of every 1,000 cycles and its output equal to the model at all 652,907 ticks, and 1.58 % over 40 ms in `make test` | `activity-full-aco`, `test-top-aco-activity` |
 | Acoustic tone levels at the modulator input x_m, 125 Hz to the crossover, within 60 dB of full scale, against a double-precision model with the same quantized coefficients and gains | within 0.1 dB | RTL: 0.007 dB over 9 tones at -5.3 to -58.7 dB through the front microphone, beamformer adaptive, 1 kHz crossover. Model: 0.019 dB over 90 tones down to -60 dB with Linkwitz-Riley crossovers at 250 Hz, 500 Hz and 1 kHz and Butterworth at 500 Hz and 1 kHz. The RTL equals the bit-exact model at every PDM tick in every acoustic test | `test-top-aco-response`, `test-aco-model` |
@@ -132,9 +132,9 @@ corruption of data, or a hang.
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 14 units, with the least setup slack +0.011 ns (wci_aco, slow corner, on the path from its committed coefficients to its SETTLED status, which runs from input to output when the unit is laid out alone and which the synthesis of the whole block times between registers of wci_ctl with +3.41 ns or more) and the least hold slack +0.149 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.017 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_aco (16,855 instances with its SRAM macro, setup +0.011 ns, hold +0.191 ns), of wci_ctl (large 14,319 instances, +2.846 and +0.183 ns, small 13,999 instances, +1.315 and +0.161 ns) and of wci_fe (large 11,910 instances, +1.254 and +0.192 ns, small 7,949 instances, +1.017 and +0.162 ns) are on the current RTL, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the current RTL: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
-| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 24 of 24 cover points (wci_bil 99.7 % of lines and 93.8 % of branches) | `coverage` |
-| Mutants | 48 rows, 24 of them control, at most two waived | 44 killed, 2 waived as proven equivalent (m05, m29), 2 survivors proven equivalent (m32, m33) listed as known issues | `mutants` |
-| Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) | proved | 6 of 6 proved by k-induction | `formal` |
+| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %) | `coverage` |
+| Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues. The last whole run (52 of 58 killed) still had m59, whose line had gone, and it failed on that row. m59 left the table, and the new row m69 was run alone and killed (Mutation testing, section Rows and results) | `mutants` |
+| Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) and on the large build (wci_aco_fade: fade gain, fill before fade-in, receiver enable, load and clear) | proved | 7 of 7 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
 | Early exit never changes a tree path: the bit-serial result equals a full-width compare | never broken | in every top-level test every vote equals the reference model's traversal, whose bit-serial compare is checked against the full-width compare. corner-threshold-equal has frames with every compare equal in all 12 bits on both signs | `test` (`test-top-corner-threshold-equal`) |
@@ -146,7 +146,7 @@ corruption of data, or a hang.
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | 2,504 s (42 minutes) for lint, elab and every test on 8ad8f53, beside layouts, gate-level runs and the long lock runs at a load average of about 11 on the 8 cores. Its coverage step then failed because the new model test had no coverage file, and after that fix `make coverage formal mutants` passed in the same tree in 496 s. No whole `.ci/run` was made on the final tree | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | missed: 4,615 s (77 minutes) on 7605fa3, beside a layout, both syntheses, the gate-level runs and the 0.5 s activity runs at a load average of about 10 on the 8 cores. lint, elab, all 99 tests, coverage and formal passed. mutants failed on m59, whose line had gone, and after that row left the table its replacement m69 passed alone. No whole `.ci/run` was made on the final tree | `.ci/run` |
 
 ## Known issues
 
