@@ -142,8 +142,9 @@ every unit and top-level test.
 Results
 =======
 
-The figures below come from ``make coverage`` after a complete ``make test`` in a clean clone, in which
-all 64 tests passed (12 unit tests, 47 top-level tests and 5 gates-open comparisons). The merge read 98
+The figures below come from ``make coverage`` in the ``.ci/run`` of a clean clone at 7605fa3, after its
+``make test``, in which all 99 tests passed (14 unit tests, 57 top-level tests, 5 gates-open
+comparisons, 20 two-processor tests and three model tests, which leave no data file). The merge read 177
 data files.
 
 .. list-table::
@@ -154,25 +155,35 @@ data files.
      - Line coverage
      - Branches
      - Branch coverage
+   * - aco
+     - 330 / 331
+     - 99.7%
+     - 122 / 124
+     - 98.4%
    * - arb
      - 158 / 158
      - 100.0%
      - 44 / 44
      - 100.0%
+   * - bil
+     - 295 / 296
+     - 99.7%
+     - 120 / 128
+     - 93.8%
    * - ctl
-     - 320 / 322
-     - 99.4%
-     - 69 / 70
-     - 98.6%
+     - 422 / 424
+     - 99.5%
+     - 85 / 86
+     - 98.8%
    * - env
      - 436 / 440
      - 99.1%
      - 100 / 100
      - 100.0%
    * - fe
-     - 154 / 158
-     - 97.5%
-     - 52 / 52
+     - 167 / 171
+     - 97.7%
+     - 56 / 56
      - 100.0%
    * - feat
      - 144 / 147
@@ -185,9 +196,9 @@ data files.
      - 94 / 94
      - 100.0%
    * - lib
-     - 81 / 81
+     - 89 / 89
      - 100.0%
-     - 30 / 30
+     - 32 / 32
      - 100.0%
    * - link
      - 231 / 232
@@ -207,30 +218,31 @@ data files.
    * - sel
      - 223 / 224
      - 99.6%
-     - 84 / 84
+     - 86 / 86
      - 100.0%
    * - stim
-     - 392 / 393
-     - 99.7%
-     - 170 / 170
+     - 399 / 400
+     - 99.8%
+     - 174 / 174
      - 100.0%
    * - top
-     - 5 / 5
+     - 9 / 9
      - 100.0%
-     - none
-     -
+     - 0 / 0
+     - 100.0%
    * - tree
      - 185 / 185
      - 100.0%
      - 48 / 48
      - 100.0%
    * - All of ``rtl/``
-     - 3,121 / 3,138
+     - 3,880 / 3,899
      - 99.5%
-     - 958 / 962
-     - 99.6%
+     - 1,228 / 1,242
+     - 98.9%
 
-Eight lines were excluded. Both targets are met for the RTL as a whole and for every unit on its own.
+Eight lines were excluded, and the overload cover point of wci_aco. Both targets are met for the RTL as a whole
+and for every unit on its own.
 In wci_feat the clamp arms of ``clamp_feature`` (lines 44 to 47) are counted as never taken, although
 the unit test drives the tilt and the mean SNR past both limits and checks the clamped values. Each arm
 ends in ``return``, which Verilator turns into a jump to the end of the function that is placed ahead
@@ -240,9 +252,10 @@ keeps the early returns, because the one-exit form gives a different netlist fro
 laid out. The upper clamp of the low level tracker cannot be reached, because that tracker only
 rises towards a value below its ceiling.
 
-All 11 cover points were hit: ``table_wait_c``, ``commit_asleep_c``, ``channel_skip_c``,
-``wake_above_c``, ``last_taken_c``, ``overflow_event_c``, ``bin_stall_c``, ``sample_held_c``,
-``accessory_mixed_c``, ``empty_frame_c`` and ``list_full_c``. There are no covergroups in the RTL.
+All 28 cover points of the plan were hit, among them ``clip_c``, ``overflow_c``, ``bottom_refill_c`` and
+``flush_end_c`` of wci_aco. ``overload_c`` of wci_aco is excluded (see Exclusions). There are no
+covergroups in the RTL. In wci_aco the clamp of the table position to its top (``wci_aco_level.sv``
+line 121) is not reached, because the envelope of a 16-bit word stays below 2^23.
 
 The lines that were not reached:
 
@@ -251,14 +264,18 @@ The lines that were not reached:
 
    * - File
      - Lines
+   * - ``rtl/aco/wci_aco_level.sv``
+     - 121
+   * - ``rtl/bil/wci_bil.sv``
+     - 424
    * - ``rtl/ctl/wci_ctl_regs.sv``
-     - 289, 367
+     - 335, 417
    * - ``rtl/env/wci_env.sv``
      - 434 to 435
    * - ``rtl/env/wci_env_log.sv``
      - 196 to 197
    * - ``rtl/fe/wci_fe.sv``
-     - 207 to 210
+     - 242 to 245
    * - ``rtl/feat/wci_feat.sv``
      - 44 to 45, 47
    * - ``rtl/fft/wci_fft_window_rom.sv``
@@ -268,7 +285,7 @@ The lines that were not reached:
    * - ``rtl/sel/wci_sel.sv``
      - 203
    * - ``rtl/stim/wci_stim_checker.sv``
-     - 249, the default item of the guard case
+     - 254
 
 Not measured
 ============
