@@ -176,9 +176,10 @@ not place it by its text, so its line number was set to 201, and it was killed t
 All 58 rows build, and 29 of them are control rows. The last whole run, ``make mutants`` in the tree of a
 clean-clone ``.ci/run`` after its tests, was made on the table with m59 and before the ninth draw. It
 killed 52 of its 58 rows. m05 and m29 survived under their waivers, m32, m33 and m62 survived as known
-issues with their proofs passing, and m59 was reported as line gone, which failed the run. The rows took
-536 s of wall time with eight jobs. m69 was then run alone and killed. Before bilateral synchronization,
-the 30 rows took 257 s on an otherwise idle machine.
+issues with their proofs passing, and m59 was reported as line gone, which failed the run. On the final
+table, ``make mutants`` in a clean clone killed 53 of the 58 rows, with m05 and m29 waived and m32, m33
+and m62 known issues with their proofs passing, in 569 s of wall time with eight jobs. Before bilateral
+synchronization, the 30 rows took 257 s on an otherwise idle machine.
 Several rows were drawn on lines that later edits moved (m33 from 41 to 43, for example), and the run
 places each of them by its text.
 
