@@ -518,7 +518,7 @@ specification of wci_aco (section Enable, fill and fades) at every handover, to 
 ``state_o`` shows before it. It keeps the new-sample count k of a fill and the flush count f itself,
 together with the number of samples started since the last load or clear. In the table, D is
 ``delay_o``, n is ``fade_shift_i`` at the handover (taken as 12 above 12), the step is 2^(12 - n), and a
-change is pending when ``change_i`` is high or ``delay_i`` differs from D. A handover is a
+change is pending when ``change_i`` is high. A handover is a
 ``sample_i`` cycle, and a processed sample is one with ``start_o`` high.
 
 .. list-table::
@@ -592,8 +592,10 @@ Assumptions:
   after the handover and the next handover comes 4,000 cycles after the last. The spacing is free here,
   so a take can come in the cycle after its handover and the next handover in the cycle after the take,
   which keeps the traces short.
-* ``enable_i``, ``delay_i``, ``change_i`` and ``fade_shift_i`` are free in every cycle. In the unit they
-  are committed values that change only in a commit cycle, which is a special case.
+* ``enable_i``, ``delay_i``, ``change_i`` and ``fade_shift_i`` are free in every cycle. In the unit
+  ``enable_i``, ``delay_i`` and ``fade_shift_i`` change only in a commit cycle, and ``change_i`` (the
+  registered comparison of the committed DELAY and coefficients with the applied copies, or a pending
+  table swap) only in the cycle after a commit or a load. These are special cases.
 
 The proof runs on an ungated clock. In OFF the unit clock has an edge only at a handover with
 ENABLE = 1. The properties show that the other edges in OFF change no output, so the proof holds for

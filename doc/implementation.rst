@@ -218,8 +218,8 @@ Results
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The synthesis
-figures of the whole block were taken in a copy of the repository at commit 068ff43, whose ``rtl/`` and
-``syn/`` folders equal those of the current tree.
+figures of the whole block were taken in a copy of the repository at commit 068ff43. Its ``rtl/`` and
+``syn/`` folders differ from the current tree only in the registered change detection of ``wci_aco``.
 
 Large build
 -----------
@@ -527,8 +527,10 @@ They were made three at a time with two to four threads each, in several copies 
 * The layout of ``wci_bil`` ran with ``make pnr-large-bil NUM_CORES=2`` in a copy at b663a56, whose
   ``rtl/bil`` folder equals the current one.
 * The layouts of ``wci_aco`` and of the small-build ``wci_fe`` ran with ``make pnr-<build>-<unit>`` (four
-  and two threads) in a copy at 068ff43, whose ``rtl/`` and ``syn/`` folders equal those of the current
-  tree, beside both syntheses of the whole block.
+  and two threads) in a copy at 068ff43, beside both syntheses of the whole block. Its ``rtl/`` and
+  ``syn/`` folders differ from the current tree only in ``rtl/aco``, where the comparison of the
+  committed blocks with the applied copies has since been registered, so the layout of ``wci_fe``
+  stands for the current RTL and that of ``wci_aco`` does not.
 * The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
   copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
   and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders
@@ -759,11 +761,11 @@ so its elapsed times are long. It converged in one pass (5,009, 1,849, 1,727, 58
 minutes of detailed routing and 69 minutes for the whole flow. Both ran with two threads.
 
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
-slack is 0 at both corners. The least setup slack of ``wci_aco``, +0.011 ns at the slow corner, is on the
-path from the committed coefficients at ``section_i`` through the comparison with the applied copy to
-``status_o.settled``. Laid out alone, that path runs from an input to an output and keeps 40 % of the
-period. In the block it runs from the committed registers of ``wci_ctl`` to its read data register and
-is timed by ``make synth`` of the whole block, whose worst setup slack is +3.412 ns. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
+slack is 0 at both corners. The least setup slack of the layout of ``wci_aco``, +0.011 ns at the slow corner, is on
+the path from the committed coefficients at ``section_i`` through the comparison with the applied copy
+to ``status_o.settled``, which ran from an input to an output in that layout. The comparison has since
+been registered in the commit cycle, so the path now ends at a flop, and the unit has not been laid out
+again. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
 +0.03 ns after global routing in an earlier run with the platform's tracks.
 
 The effective period of ``wci_stim`` was registered after a layout of the large-build unit had only

@@ -532,7 +532,7 @@ places each of them by its text.
      - killed
    * - m57
      - aco
-     - ``wci_aco.sv:518``
+     - ``wci_aco.sv:536``
      - control
      - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) ||``
      - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) &&``
@@ -546,14 +546,14 @@ places each of them by its text.
      - killed
    * - m61
      - aco
-     - ``wci_aco_fade.sv:70``
+     - ``wci_aco_fade.sv:68``
      - control
      - ``clear_o  = 1'b0;``
      - ``clear_o  = 1'b1;``
      - killed
    * - m62
      - aco
-     - ``wci_aco_fade.sv:55``
+     - ``wci_aco_fade.sv:53``
      - datapath
      - ``assign shift     = (fade_shift_i > 4'(FadeShiftMax)) ? 4'(FadeShiftMax) : fade_shift_i;``
      - ``assign shift     = (fade_shift_i >= 4'(FadeShiftMax)) ? 4'(FadeShiftMax) : fade_shift_i;``
@@ -567,7 +567,7 @@ places each of them by its text.
      - killed
    * - m65
      - aco
-     - ``wci_aco.sv:431``
+     - ``wci_aco.sv:449``
      - datapath
      - ``write_addr_q <= write_addr_q + 1'b1;``
      - ``write_addr_q <= write_addr_q + 1'b0;``

@@ -2074,8 +2074,9 @@ state, and their coverage is merged with that of the top-level tests.
    * - wci_aco
      - large
      - ``wci_aco_model.py`` on the handovers, commits, table accesses and resets of the testbench log:
-       both pins after every PDM tick, x_m at every stepping tick, every event pulse and SETTLED, and the
-       modulator rule run again on the observed x_m
+       both pins after every PDM tick, x_m at every stepping tick, every event pulse, SETTLED once per
+       sample period and in every commit cycle and the cycle after it, and the modulator rule run again
+       on the observed x_m
      - Rounding ties and both limits of each crossover section with all coefficients at their limits
        (biquad), every reachable gain table index with f = 0 and 31 and ceilings of 0, 1 and 1000 (gain),
        inputs at and beyond the stable range of the modulator (modulator), enables with D = 0, 1, 128, 200

@@ -279,7 +279,9 @@ sample, in steps of ``2^(12 - min(n, 12))`` with n = FADE_SHIFT. k counts the sa
 fill began, and f the flush samples.
 
 A change is pending when the committed DELAY or a coefficient of either section differs from the
-applied copy, or when a table swap is pending. A load copies DELAY and both sections' coefficients from
+applied copy, or when a table swap is pending. The comparison is made in the commit cycle and
+registered, so a change that a commit makes is pending, and ``status_o.settled`` low, from the cycle
+after the commit cycle, as a table swap is. A load copies DELAY and both sections' coefficients from
 the committed blocks and the pending gain table to the active copy, all at once. A clear sets the
 section states and residues, the envelope, the comb registers, the CIC integrators and the modulator integrators to
 zero.

@@ -89,7 +89,7 @@ module wci_aco_fade_formal
 
   assign shift = fade_shift_i > 4'd12 ? 4'd12 : fade_shift_i;
   assign step = 13'd1 << (4'd12 - shift);
-  assign pending = change_i || delay_i != delay;
+  assign pending = change_i;
 
   // new-sample count k of the fill and flush count f
   logic [8:0] fill_q;

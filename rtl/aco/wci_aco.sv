@@ -145,7 +145,25 @@ module wci_aco
       .swap_pending_o(swap_pending)
   );
 
-  assign change = committed != applied_q || swap_pending;
+  // The committed blocks change only in a commit cycle, so their comparison with the applied copies
+  // is registered there and cleared by a load. This keeps the wide compare off the paths to the
+  // handover decision and to status_o.
+  logic differs;
+  logic differs_q;
+
+  assign differs = committed != applied_q || cfg_i.delay != delay;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      differs_q <= 1'b0;
+    end else if (load) begin
+      differs_q <= 1'b0;
+    end else if (tick_i.commit) begin
+      differs_q <= differs;
+    end
+  end
+
+  assign change = differs_q || swap_pending;
 
   // state and fade gain
   wci_aco_fade u_fade (
@@ -538,6 +556,10 @@ module wci_aco
               rst_ni)
   `WCI_ASSERT(write_before_read_a, !(ram_enable && !ram_write) || $past(ram_enable && ram_write),
               clk_i, rst_ni)
+
+  // change detection, exact outside the commit cycle while the applied copies are in use
+  `WCI_ASSERT(differs_current_a, state == ACO_OFF || tick_i.commit || differs_q == differs, clk_i,
+              rst_ni)
 
   // pins and status
   `WCI_ASSERT_NEVER(data_without_enable_a, rcv_data_o && !rcv_en_o, clk_i, rst_ni)

@@ -43,7 +43,6 @@ module wci_aco_fade
   logic output_on_q, output_on_d;
   logic stepping_q, stepping_d;
 
-  logic pending;
   logic [3:0] shift;
   logic [PhiW-1:0] step;
   logic [PhiW:0] phi_up;
@@ -51,7 +50,6 @@ module wci_aco_fade
   logic [CountW-1:0] fill_end;
   logic flush_end;
 
-  assign pending   = change_i || delay_i != delay_q;
   assign shift     = (fade_shift_i > 4'(FadeShiftMax)) ? 4'(FadeShiftMax) : fade_shift_i;
   assign step      = PhiW'(1) << (4'(FadeShiftMax) - shift);
   assign phi_up    = {1'b0, phi_q} + {1'b0, step};
@@ -84,13 +82,13 @@ module wci_aco_fade
           if (!enable_i) begin
             count_d = '0;
             mode    = output_on_q ? ACO_FLUSH : ACO_OFF;
-          end else if (pending || count_q == '0) begin
+          end else if (change_i || count_q == '0) begin
             load_o  = 1'b1;
             count_d = '0;
           end
         end
         ACO_FADE_IN, ACO_ON: begin
-          if (!enable_i || pending) begin
+          if (!enable_i || change_i) begin
             mode = ACO_FADE_OUT;
           end
         end
@@ -182,7 +180,7 @@ module wci_aco_fade
   assign output_on_o = output_on_q;
   assign output_on_next_o = output_on_d;
   assign stepping_o = stepping_q || take_i;
-  assign settled_o = state_q == ACO_ON && !pending;
+  assign settled_o = state_q == ACO_ON && !change_i;
 
   // fade gain
   `WCI_ASSERT(phi_range_a, phi_q <= PhiUnity, clk_i, rst_ni)

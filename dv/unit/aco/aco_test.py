@@ -613,6 +613,7 @@ class Check:
         self.segments = []
         self.off = []
         self.commit_probes = []
+        self.settled_falls = set()
         self.observed_peaks = [0, 0]
 
     def fail(self, text):
@@ -718,11 +719,22 @@ def replay(obs, check):
             check.segments.append((cycle, segment))
         elif kind == "commit":
             reset_values, words = payload
+            settled_before = unit.state == model.ON and not unit.pending(cfg, sections)
+            swap_before = unit.swap_pending
             cfg, sections = model.decode(words[:2], words[2:])
             if not reset_values:
                 unit.commit()
                 settled = unit.state == model.ON and not unit.pending(cfg, sections)
-                check.commit_probes.append((cycle + 3, settled))
+                # the change that a commit makes shows from the cycle after the commit cycle
+                check.commit_probes.append((cycle, settled_before))
+                check.commit_probes.append((cycle + 1, settled))
+                if settled_before and not settled:
+                    if cfg["delay"] != unit.delay:
+                        check.settled_falls.add("DELAY")
+                    if [list(map(int, section)) for section in sections] != unit.sections:
+                        check.settled_falls.add("coefficients")
+                    if unit.swap_pending and not swap_before:
+                        check.settled_falls.add("table swap")
         elif kind in ("write", "read"):
             start, ack, write, addr, wdata, rdata, error = payload
             if write and ack in handover_cycles:
@@ -900,8 +912,8 @@ def check_pulses(obs, check):
 
 
 def check_levels(obs, check):
-    """settled between the schedule and the commit phase of each period, and just after every
-    commit."""
+    """settled between the schedule and the commit phase of each period, and in every commit cycle
+    and the cycle after it."""
     reported = 0
     for probe, want in check.commit_probes:
         if obs.end is not None and probe >= obs.end or obs.in_reset(probe):
@@ -911,7 +923,7 @@ def check_levels(obs, check):
         if settled != int(want):
             reported += 1
             if reported <= 5:
-                check.fail(f"settled {settled} in cycle {probe}, just after a commit, expected {int(want)}")
+                check.fail(f"settled {settled} in cycle {probe}, at a commit, expected {int(want)}")
     for entry in check.entries:
         probe = entry.cycle - HANDOVER + LEVEL_PHASE
         if obs.end is not None and probe >= obs.end or any(entry.cycle < r <= probe for r in obs.resets):
@@ -1063,6 +1075,9 @@ def reached_changes(obs, check):
     commits = {cycle for cycle, reset_values, _ in obs.commits if not reset_values}
     if not any(access[2] and access[1] in commits for access in obs.accesses):
         missing.append("a table write acked in a commit cycle")
+    for change in ("DELAY", "coefficients", "table swap"):
+        if change not in check.settled_falls:
+            missing.append(f"settled falling after a commit of {change}")
     return missing
 
 
