@@ -51,9 +51,22 @@ module wci_aco
   localparam int unsigned CoefA2 = 4;
 
   // schedule steps, counted from the cycle after the handover
-  localparam logic [StepW-1:0] StepCrossLast = 5'd9;
-  localparam logic [StepW-1:0] StepSection1First = 5'd2;
-  localparam logic [StepW-1:0] StepSection2First = 5'd7;
+  localparam logic [StepW-1:0] StepSection1B0 = 5'd0;
+  localparam logic [StepW-1:0] StepSection1B1 = 5'd1;
+  localparam logic [StepW-1:0] StepSection1B2 = 5'd2;
+  localparam logic [StepW-1:0] StepSection1A1 = 5'd3;
+  localparam logic [StepW-1:0] StepSection1A2 = 5'd4;
+  localparam logic [StepW-1:0] StepSection2B1 = 5'd5;
+  localparam logic [StepW-1:0] StepSection2B2 = 5'd6;
+  localparam logic [StepW-1:0] StepSection2A1 = 5'd7;
+  localparam logic [StepW-1:0] StepSection2A2 = 5'd8;
+  localparam logic [StepW-1:0] StepSection2B0 = 5'd9;
+  localparam logic [StepW-1:0] StepCrossLast = StepSection2B0;
+
+  // a product is accumulated two steps after its issue
+  localparam logic [StepW-1:0] ProductLatency = 5'd2;
+  localparam logic [StepW-1:0] StepSection1First = StepSection1B0 + ProductLatency;
+  localparam logic [StepW-1:0] StepSection2First = StepSection2B1 + ProductLatency;
   localparam logic [StepW-1:0] StepSection1Done = 5'd7;
   localparam logic [StepW-1:0] StepSection2Done = 5'd12;
   localparam logic [StepW-1:0] StepWrite = 5'd12;
@@ -238,44 +251,44 @@ module wci_aco
     cross_sample = '0;
     cross_coef   = '0;
     unique case (step_q)
-      5'd0: begin
+      StepSection1B0: begin
         cross_sample = input_q;
         cross_coef   = applied_q[0][CoefB0];
       end
-      5'd1: begin
+      StepSection1B1: begin
         cross_sample = section1_in1_q;
         cross_coef   = applied_q[0][CoefB1];
       end
-      5'd2: begin
+      StepSection1B2: begin
         cross_sample = section1_in2_q;
         cross_coef   = applied_q[0][CoefB2];
       end
-      5'd3: begin
+      StepSection1A1: begin
         cross_sample = section1_out1_q;
         cross_coef   = applied_q[0][CoefA1];
       end
-      5'd4: begin
+      StepSection1A2: begin
         cross_sample = section1_out2_q;
         cross_coef   = applied_q[0][CoefA2];
       end
-      5'd5: begin
+      StepSection2B1: begin
         cross_sample = section1_out1_q;
         cross_coef   = applied_q[1][CoefB1];
       end
-      5'd6: begin
+      StepSection2B2: begin
         cross_sample = section1_out2_q;
         cross_coef   = applied_q[1][CoefB2];
       end
-      5'd7: begin
+      StepSection2A1: begin
         cross_sample = section2_out1_q;
         cross_coef   = applied_q[1][CoefA1];
       end
-      5'd8: begin
+      StepSection2A2: begin
         cross_sample = section2_out2_q;
         cross_coef   = applied_q[1][CoefA2];
       end
-      // section 1 output, taken into its state at the end of step 7
-      5'd9: begin
+      // w, taken into the section 1 state at the end of StepSection1Done
+      StepSection2B0: begin
         cross_sample = section1_out1_q;
         cross_coef   = applied_q[1][CoefB0];
       end
@@ -358,9 +371,11 @@ module wci_aco
   sample_t section_out;
   logic section_overflow;
 
-  assign accumulate = running_q && step_q >= StepSection1First && step_q <= StepCrossLast + 5'd2;
+  assign accumulate = running_q && step_q >= StepSection1First &&
+                      step_q <= StepCrossLast + ProductLatency;
   assign first_term = step_q == StepSection1First || step_q == StepSection2First;
-  assign negate = step_q inside {5'd5, 5'd6, 5'd9, 5'd10};
+  assign negate = step_q inside {StepSection1A1 + ProductLatency, StepSection1A2 + ProductLatency,
+                                 StepSection2A1 + ProductLatency, StepSection2A2 + ProductLatency};
   assign term = negate ? -AccW'(product) : AccW'(product);
 
   // The poles of a low crossover lie close to z = 1, where plain rounding of a direct-form-I
