@@ -532,7 +532,7 @@ places each of them by its text.
      - killed
    * - m57
      - aco
-     - ``wci_aco.sv:551``
+     - ``wci_aco.sv:552``
      - control
      - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) ||``
      - ``(state != ACO_OFF && (tick_i.pdm || tick_i.commit)) &&``
@@ -567,7 +567,7 @@ places each of them by its text.
      - killed
    * - m65
      - aco
-     - ``wci_aco.sv:464``
+     - ``wci_aco.sv:465``
      - datapath
      - ``write_addr_q <= write_addr_q + 1'b1;``
      - ``write_addr_q <= write_addr_q + 1'b0;``

@@ -33,7 +33,7 @@ module wci_aco
   localparam int unsigned FractionW = 5;
   localparam int unsigned LevelW = IndexW + FractionW;
   localparam int unsigned PhiW = 13;
-  localparam int unsigned AmplifiedW = ProductW - 12;
+  localparam int unsigned RoundedW = ProductW - 12;
   localparam int unsigned StepW = 5;
 
   localparam logic signed [SectionW-1:0] SampleMax = SectionW'((1 << (SAMPLE_W - 1)) - 1);
@@ -304,8 +304,8 @@ module wci_aco
   logic signed [ACO_GAIN_W:0] gain_difference;
   logic [ACO_GAIN_W-1:0] interpolated;
   logic [ACO_GAIN_W-1:0] gain;
-  logic signed [AmplifiedW-1:0] amplified;
-  logic signed [AmplifiedW-1:0] ceiling;
+  logic signed [RoundedW-1:0] rounded;
+  logic signed [RoundedW-1:0] ceiling;
   logic signed [ACO_WORD_W-1:0] limited;
   logic clip;
 
@@ -317,11 +317,12 @@ module wci_aco
   assign interpolated = ACO_GAIN_W'((product + FractionHalf) >>> FractionW);
   assign gain = gain_low_q + interpolated;
 
-  assign amplified = AmplifiedW'((product + GainHalf) >>> 12);
-  assign ceiling = AmplifiedW'(ceiling_q);
-  assign clip = amplified > ceiling || amplified < -ceiling;
-  assign limited = (amplified > ceiling) ? ACO_WORD_W'(ceiling) :
-                   (amplified < -ceiling) ? ACO_WORD_W'(-ceiling) : amplified[ACO_WORD_W-1:0];
+  // the gain product at StepFade and the fade product at StepLast
+  assign rounded = RoundedW'((product + GainHalf) >>> 12);
+  assign ceiling = RoundedW'(ceiling_q);
+  assign clip = rounded > ceiling || rounded < -ceiling;
+  assign limited = (rounded > ceiling) ? ACO_WORD_W'(ceiling) :
+                   (rounded < -ceiling) ? ACO_WORD_W'(-ceiling) : rounded[ACO_WORD_W-1:0];
 
   always_comb begin
     mul_valid = 1'b0;
@@ -502,7 +503,7 @@ module wci_aco
 
   always_ff @(posedge clk_i) begin
     if (running_q && step_q == StepLast) begin
-      out_q <= ACO_WORD_W'((product + GainHalf) >>> 12);
+      out_q <= rounded[ACO_WORD_W-1:0];
     end
   end
 
