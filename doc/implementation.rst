@@ -219,7 +219,8 @@ Results
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The synthesis
 figures of the whole block were taken in a copy of the repository at commit 068ff43. Its ``rtl/`` and
-``syn/`` folders differ from the current tree only in the registered change detection of ``wci_aco``.
+``syn/`` folders differ from the current tree only in ``wci_aco``, whose comparison of the committed
+blocks has since been registered, and in rewrites of ``wci_aco`` and ``wci_fe`` with the same logic.
 
 Large build
 -----------
@@ -522,15 +523,18 @@ They were made three at a time with two to four threads each, in several copies 
 * The layouts of ``wci_ctl`` of both builds and of the large-build ``wci_fe`` ran side by side with
   ``make pnr-<build>-<unit> NUM_CORES=2`` in one copy checked out at a5fcebd, which has the registers of
   the acoustic output in ``wci_ctl`` and the acoustic sample in ``wci_fe``. Since then the ``rtl/``
-  folders of these units and of the library modules they use have not changed, and the package has only
-  gained the state type of wci_aco, so these layouts stand for the current RTL.
+  folders of these units and of the library modules they use have changed only in ``wci_fe``, which now
+  saturates both of its sums with one function of the same logic, and the package has only gained the
+  state type of wci_aco. The layouts of ``wci_ctl`` therefore stand for the current RTL. ``wci_fe`` has
+  not been laid out again.
 * The layout of ``wci_bil`` ran with ``make pnr-large-bil NUM_CORES=2`` in a copy at b663a56, whose
   ``rtl/bil`` folder equals the current one.
 * The layouts of ``wci_aco`` and of the small-build ``wci_fe`` ran with ``make pnr-<build>-<unit>`` (four
-  and two threads) in a copy at 068ff43, beside both syntheses of the whole block. Its ``rtl/`` and
-  ``syn/`` folders differ from the current tree only in ``rtl/aco``, where the comparison of the
-  committed blocks with the applied copies has since been registered, so the layout of ``wci_fe``
-  stands for the current RTL and that of ``wci_aco`` does not.
+  and two threads) in a copy at 068ff43, beside both syntheses of the whole block. Since then the
+  comparison of the committed blocks with the applied copies in ``wci_aco`` has been registered, and
+  the crossover steps and rounding of ``wci_aco`` and the saturation of ``wci_fe`` have been rewritten
+  with the same logic. Neither unit has been laid out again, so these two layouts do not stand for the
+  current RTL.
 * The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
   copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
   and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders

@@ -251,14 +251,14 @@ places each of them by its text.
      - killed
    * - m09
      - fe
-     - ``wci_fe.sv:204``
+     - ``wci_fe.sv:239``
      - control
      - ``if (!cfg_i.agc_enable) begin``
      - ``if (cfg_i.agc_enable) begin``
      - killed
    * - m10
      - fe
-     - ``wci_fe.sv:208``
+     - ``wci_fe.sv:243``
      - datapath
      - ``end else if (gained < ProductW'(SampleMin)) begin``
      - ``end else if (!(gained < ProductW'(SampleMin))) begin``

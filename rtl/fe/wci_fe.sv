@@ -26,6 +26,12 @@ module wci_fe
   localparam logic signed [MulAWidth-1:0] SampleMin = -(MulAWidth'(1) <<< (SAMPLE_W - 1));
   localparam logic signed [ProductW-1:0] GainHalf = ProductW'(1) <<< 15;
 
+  function automatic sample_t clamp_sample(logic signed [MulAWidth-1:0] value);
+    if (value > SampleMax) return SampleMax[SAMPLE_W-1:0];
+    if (value < SampleMin) return SampleMin[SAMPLE_W-1:0];
+    return value[SAMPLE_W-1:0];
+  endfunction
+
   // schedule steps
   localparam logic [5:0] StepSum = 6'd7;
   localparam logic [5:0] StepLevel = 6'd31;
@@ -127,8 +133,7 @@ module wci_fe
 
   // accessory sum
   assign summed = beam + MulAWidth'(accessory_q);
-  assign summed_sat = (summed > SampleMax) ? SampleMax[SAMPLE_W-1:0] :
-                      (summed < SampleMin) ? SampleMin[SAMPLE_W-1:0] : summed[SAMPLE_W-1:0];
+  assign summed_sat = clamp_sample(summed);
 
   always_ff @(posedge clk_i) begin
     if (running_q && step_q == StepSum) begin
@@ -146,13 +151,7 @@ module wci_fe
 
     always_ff @(posedge clk_i) begin
       if (running_q && step_q == StepSum) begin
-        if (acoustic_sum > SampleMax) begin
-          acoustic_q <= SampleMax[SAMPLE_W-1:0];
-        end else if (acoustic_sum < SampleMin) begin
-          acoustic_q <= SampleMin[SAMPLE_W-1:0];
-        end else begin
-          acoustic_q <= acoustic_sum[SAMPLE_W-1:0];
-        end
+        acoustic_q <= clamp_sample(acoustic_sum);
       end
     end
 

@@ -129,8 +129,8 @@ corruption of data, or a hang.
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.41 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 183,355 cells, 28,589 flops (1,915 in wci_aco), 667 clock gates, 3.94 mm2 with the 11 SRAM macros | `synth` |
 | Cells and flops, small build | | 167,088 cells, 34,079 flops (tree images in flops), 1,062 clock gates, 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 14 units, with the least setup slack +0.011 ns (wci_aco, slow corner, on the path from its committed coefficients to its SETTLED status, which ran from input to output in that layout, made before the comparison was registered) and the least hold slack +0.149 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.017 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_ctl (large 14,319 instances, +2.846 and +0.183 ns, small 13,999 instances, +1.315 and +0.161 ns) and of wci_fe (large 11,910 instances, +1.254 and +0.192 ns, small 7,949 instances, +1.017 and +0.162 ns) are on the current RTL, that of wci_aco (16,855 instances with its SRAM macro, setup +0.011 ns, hold +0.191 ns) on the RTL before its comparison of the committed blocks was registered, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the RTL at 068ff43, before the registered change detection of wci_aco: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 14 units, with the least setup slack +0.011 ns (wci_aco, slow corner, on the path from its committed coefficients to its SETTLED status, which ran from input to output in that layout, made before the comparison was registered) and the least hold slack +0.149 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.017 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_ctl (large 14,319 instances, +2.846 and +0.183 ns, small 13,999 instances, +1.315 and +0.161 ns) are on the current RTL, those of wci_fe (large 11,910 instances, +1.254 and +0.192 ns, small 7,949 instances, +1.017 and +0.162 ns) on the RTL before its two saturations became one function of the same logic, that of wci_aco (16,855 instances with its SRAM macro, setup +0.011 ns, hold +0.191 ns) on the RTL before its comparison of the committed blocks was registered, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the RTL at 068ff43, before the last changes to wci_aco and wci_fe: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the RTL at 068ff43, the receiver pins low in and after reset, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %) | `coverage` |
 | Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in a whole `make mutants` on the final tree (569 s with eight jobs) | `mutants` |
