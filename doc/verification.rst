@@ -807,7 +807,7 @@ Gates-open runs
 
 A term missing from a unit's ``busy_o`` stops the unit clock while work is still pending, and a model
 comparison sees it only when a test reaches that state. The tests e2e-hop4, e2e-all-channel, e2e-small,
-telemetry and dr8-sleep are therefore run a second time with every unit clock gate held open. When
+telemetry, dr8-sleep and aco-tone are therefore run a second time with every unit clock gate held open. When
 ``+gates_open`` is given, the testbench forces ``clk_enable`` of wci_top to all ones, so every gated unit
 is clocked in every cycle. The second run uses the binary, program, cycle limit and random seed of the
 gated run and writes its logs to ``<name>-gates-open`` in the build folder.
@@ -824,6 +824,8 @@ one of the outputs below changes or an APB transfer completes.
    * - ``pdm_clk_o``, ``tdm_bclk_o``, ``tdm_fsync_o``
      - New level
    * - ``link_data_o``, ``link_active_o``, ``irq_o``
+     - New level
+   * - ``rcv_data_o``, ``rcv_en_o``
      - New level
    * - ``status_asleep_o``, ``status_stimulating_o``, ``status_lockout_o``, ``status_strategy_o``
      - New value
@@ -941,7 +943,8 @@ Tests
    * - aco-tone
      - A 500 Hz tone from the TDM slot with both microphones trimmed to zero, at an x_m amplitude of
        12,288 (-6 dB of the stable range). SINAD of the receiver output over 384 samples (6 to 30 ms),
-       then a table of half gain and new coefficients, each faded out and in under the tone
+       then a table of half gain and new coefficients, each faded out and in under the tone. Also run
+       with the gates open (Gates-open runs)
    * - aco-tables
      - Speech-shaped noise through a linear table, babble through a compressive one (2:1 above -45 dB),
        then speech-shaped noise and a clipped 300 Hz tone plus a square accessory that saturates x through
@@ -1051,8 +1054,9 @@ changes on ``rcv_data_o`` comes up to 20 ticks later than the first bit affected
 overload of the modulator, because x_m is held within the stable range, so OVERLOAD and interrupt 11 are
 only compared as zero and the cover point of the overload is not reached. The RTL asserts that its
 modulator input stays within the stable range, so the input cannot be forced beyond it from the
-testbench either. The acoustic tests have no gates-open run. The clock check counts the edges of the
-unit in every period instead, which finds a missing as well as an extra clock cycle.
+testbench either. Of the acoustic tests only aco-tone has a gates-open run, whose receiver pins must
+equal those of the gated run in every cycle. The clock check of every acoustic test counts the edges of
+the unit in every period, which finds a missing as well as an extra clock cycle.
 
 Bilateral synchronization
 =========================
@@ -2167,7 +2171,7 @@ simulates at about half the speed of the large one.
      - rand-small-1 (149), rand-small-3 (149), reset-small (144), dr8-sleep (140),
        e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit (102)
    * - 70 to 100 s
-     - rand-large-1 (92), dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6
+     - rand-large-1 (92), aco-tone-gates-open (92), dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6
        (83), e2e-hop4-gates-open (79), e2e-hop16 (79), rand-large-2 (78), latency-all-channel (78),
        aco-response (78), e2e-all-channel (77), latency (77), rand-large-5 (75), accuracy (75),
        test-stim (74), telemetry-gates-open (74), zc (73), reset (72), dr5-reset-hop4 (72),
@@ -2188,7 +2192,8 @@ simulates at about half the speed of the large one.
 The times of test-ctl, test-sel and test-stim above were measured before their cases of bilateral
 synchronization were added and have not been measured since. The acoustic output runs were measured
 later in the same way, two at a time, at a load average of about 7 to 8, and the other runs have not
-been measured again with wci_aco in the large build.
+been measured again with wci_aco in the large build. aco-tone-gates-open was measured last, beside
+aco-tone, which took 56 s in that pair, at a load average of about 5.
 
 test-aco is not in ``SUITE_ORDER`` either. With ``make JOBS=2 test-aco`` it took 131 s of CPU time and
 122 s of wall time, of which the build took about 10 s and the fade_shift scenario, with its fade of 4,096

@@ -132,7 +132,7 @@ $(foreach entry,$(TOP_LIST),$(eval $(call TOP_RUN,$(call top_name,$(entry)),$(ca
 
 # The gates-open run repeats a test on the same binary and program with every unit clock gate forced
 # open. Its port trace must match the gated run, otherwise a busy_o term is missing.
-TOP_GATES := e2e-hop4 e2e-all-channel telemetry dr8-sleep e2e-small
+TOP_GATES := e2e-hop4 e2e-all-channel telemetry dr8-sleep e2e-small aco-tone
 
 define TOP_GATES_RUN
 $(BUILD_DIR)/$(1)-gates-open/sim.status: $(BUILD_DIR)/top-$(2)/Vwci_tb $(BUILD_DIR)/$(1)/program.txt
@@ -176,6 +176,7 @@ SUITE_ORDER := \
 	activity \
 	dr7-width-commit \
 	rand-large-1 \
+	aco-tone-gates-open \
 	dr4-hop-change \
 	dr3-stim-disable \
 	rand-large-3 \

@@ -110,7 +110,7 @@ corruption of data, or a hang.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 99 of 99 passed in the last `.ci/run` on a clean clone (14 unit tests, 57 top-level tests, 5 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 100 tests (14 unit tests, 57 top-level tests, 6 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings). 99 of 99 passed in the last `.ci/run` on a clean clone, before the gates-open comparison of aco-tone was added, which passed in a run of its own | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency` |
@@ -155,7 +155,6 @@ corruption of data, or a hang.
 | Mutants m32, m33 and m62 survive | All three are equivalent (proved by `dv/mutants/m32.eqy`, `dv/mutants/m33.eqy` and `dv/mutants/m62.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | The overload rule of the acoustic modulator is never reached in simulation, and its cover point is excluded from the coverage target | The modulator input is limited to the stable range, where the unit and top-level tests reach at most 0.62 and 0.44 of the two integrator bounds and no legal input reaches them. The clear of both integrators is checked only by the assertion `overload_clears_a` and by the unit test's own modulator rule on the observed modulator input, and OVERLOAD and interrupt 11 only as staying zero |
 | Gain table entry 31 of the acoustic output is never used, and entry 30 only as the upper entry of the interpolation | The envelope of a 16-bit word stays below 2^23, so the table index is at most 29 (Washoe-CI interface specification, section Gain, ceiling and fade) |
-| The acoustic tests have no gates-open comparison | Their exact count of wci_aco clock edges against the cycles that need the clock stands in for it and catches both missing and extra edges |
 | The fade check of the acoustic tests allows 8 LSB of receiver noise in the decimated output | After a burst the idle modulator gives small tones of about 2 LSB (about -84 dB of full scale) near 3.2 and 6.6 kHz. The modulator input itself is compared bit for bit with the model at every tick |
 | The acoustic delay is measured against a model run with the onset word set to zero, not from the pins alone | The first bit that flips on `rcv_data_o` comes up to 20 ticks after the first tick that the onset affects, so the pins alone cannot time it exactly |
 | The layout of wci_aco was made before its comparison of the committed blocks was registered | That layout has its least setup slack, +0.011 ns, on the path from `section_i` through the comparison with the applied copies to `status_o`. The comparison now ends at a flop that a commit loads, so SETTLED comes from flops only, but the unit has not been laid out again |
