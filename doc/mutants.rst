@@ -173,6 +173,13 @@ committed before it was run, and it was killed.
 The new live register of wci_ctl moved the statement of m30 from line 180 to 201, where the run could
 not place it by its text, so its line number was set to 201, and it was killed there.
 
+The registered change detection of wci_aco, its named crossover steps and its single rounded product
+moved the line of m57 from 518 to 552 and that of m65 from 431 to 465. The delay compare that left
+wci_aco_fade moved m61 from line 70 to 68 and m62 from 55 to 53, and the saturation function of wci_fe
+moved m09 and m10, drawn at lines 204 and 208, to 239 and 243. The line numbers of these six rows were
+set to the new lines, where the run found each old text. ``dv/mutants/run.py --ids m09 m10 m57 m61 m62
+m65`` killed m09, m10, m57, m61 and m65 there, and m62 survived as a known issue with its proof passing.
+
 All 58 rows build, and 29 of them are control rows. The last whole run, ``make mutants`` in the tree of a
 clean-clone ``.ci/run`` after its tests, was made on the table with m59 and before the ninth draw. It
 killed 52 of its 58 rows. m05 and m29 survived under their waivers, m32, m33 and m62 survived as known
