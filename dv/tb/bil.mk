@@ -12,35 +12,40 @@ BIL_SIM_ARGS := $(SIM_ARGS) +verilator+error+limit+200 +verilator+seed+1
 # test name, build, limit of simulated time in ms
 BIL_LIST := \
 	lock-hop4:large:40 \
-	lock-hop32:large:90 \
+	lock-hop32-10ppm:large:54 \
 	hold-offset0:large:40 \
-	hold-offset:small:85 \
+	hold-offset-20ppm:small:32 \
 	holdover:large:45 \
 	holdover-100ppm:large:55 \
 	holdover-at-lock:large:55 \
-	holdover-long-hop32:large:110 \
+	holdover-long-hop32-15ppm:large:64 \
 	overlap-lock:large:30 \
 	overlap-lock-100ppm:large:45 \
 	bit-errors:large:40 \
 	hop-one-side:large:45 \
 	role-conflict:large:30 \
 	hop-both:large:45 \
-	hop-both-coarse:large:110 \
-	reset-leader:large:80 \
-	reset-follower:large:75 \
-	sleep-one-side:large:55
+	hop-both-coarse-10ppm:large:38 \
+	reset-leader-near:large:54 \
+	reset-follower-near:large:46 \
+	sleep-one-side:large:55 \
+	latency-25ppm:large:90 \
+	activity-25ppm:large:95
 
-# a locked follower that runs the program of test-top-latency or test-top-activity
-BIL_WORKLOAD_LIST := \
-	latency:large:150 \
-	activity:large:185
-BIL_LIST += $(BIL_WORKLOAD_LIST)
-
-# up to 300 ms of acquisition each, on a binary without coverage and outside make test
+# outside make test, on a binary without coverage: the acquisitions of up to 300 ms, and the cases that
+# wait for a lock at 30 to 100 ppm or after a wide step, whose shorter scenes run in make test
 BIL_FULL_LIST := \
 	lock-full-hop4:large:330 \
 	lock-full-hop32:large:330 \
-	slew-loss-hop32:large:330
+	slew-loss-hop32:large:330 \
+	lock-hop32:large:90 \
+	hold-offset:small:85 \
+	holdover-long-hop32:large:110 \
+	hop-both-coarse:large:110 \
+	latency:large:150 \
+	activity:large:185 \
+	reset-leader:large:80 \
+	reset-follower:large:75
 
 BIL_NAMES := $(foreach entry,$(BIL_LIST),$(call top_name,$(entry)))
 BIL_FULL_NAMES := $(foreach entry,$(BIL_FULL_LIST),$(call top_name,$(entry)))

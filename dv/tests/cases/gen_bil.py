@@ -425,11 +425,11 @@ def t_holdover_at_lock(test):
     test.loss_after_lock(0, test.setting("loss_count") - 2)
 
 
-def t_holdover_long(test):
-    # A coarse step of one sample leaves -100 cycles, on the side that the slow crystal drifts to, which
-    # shortens the acquisition at hop 32. loss_count - 1 slots without a steering message follow from
-    # the third leader message after the lock on.
-    t_hold(test, CYCLES_PER_SAMPLE - 100)
+def t_holdover_long(test, error=CYCLES_PER_SAMPLE - 100):
+    # At 100 ppm a coarse step of one sample leaves -100 cycles, on the side that the slow crystal drifts
+    # to, which shortens the acquisition at hop 32. loss_count - 1 slots without a steering message follow
+    # from the third leader message after the lock on.
+    t_hold(test, error)
     test.expect["coarse_min"] = 1
     test.loss_after_lock(2, test.setting("loss_count") - 2)
 
@@ -485,11 +485,11 @@ def t_role_conflict(test):
                    "no_events": {"a": ["lock", "mismatch"], "b": ["lock", "mismatch"]}}
 
 
-def t_hop_both(test, new_hop, coarse):
+def t_hop_both(test, new_hop, coarse, residual=200):
     if coarse:
         # The leader's first message arrives a quarter frame after the follower's first slot and asks
         # for a coarse step in that slot interval, whose boundary also commits the new hop on both sides.
-        test.place(2 * CYCLES_PER_SAMPLE + 200)
+        test.place(2 * CYCLES_PER_SAMPLE + residual)
         at_ps = test.follower_side.slot_ps(test.hop, 0) + 0.6 * test.frame_ps()
         test.expect = {"lock_within_ms": test.lock_ms, "locked_error_cycles": 32, "stays_locked": True,
                        "coarse_min": 1}
@@ -503,29 +503,29 @@ def t_hop_both(test, new_hop, coarse):
         test.hop_change(side, at_ps, new_hop)
 
 
-def t_reset_leader(test):
+def t_reset_leader(test, shift=150):
     t_hold(test, 7)
     test.expect["no_events"][test.follower].remove("unlock")
     del test.expect["stays_locked"]
-    # the new leader grid lies 150 cycles after the old one, after about 6 ms without a message
+    # the new leader grid lies shift cycles after the old one, after about 6 ms without a message
     leader = test.leader_side
     at_ps = leader.slot_ps(test.hop, 30) + 0.7 * test.frame_ps()
-    cycle0 = leader.cycle_ps(0) + (44 * test.hop * CYCLES_PER_SAMPLE + 150) * leader.period
+    cycle0 = leader.cycle_ps(0) + (44 * test.hop * CYCLES_PER_SAMPLE + shift) * leader.period
     test.reset(test.leader, at_ps, cycle0)
     test.expect.update({"relock": True, "events": {test.follower: ["unlock", "lock"]},
                         "unlocked_ok": [[int(round(at_ps)), int(round(at_ps)) + ms(test.relock_ms)]]})
 
 
-def t_reset_follower(test):
+def t_reset_follower(test, residual=120):
     t_hold(test, -6)
     test.expect["no_events"][test.follower].remove("unlock")
     del test.expect["stays_locked"]
-    # after the release the follower needs a coarse step of one sample and 120 cycles of fine steering
+    # after the release the follower needs a coarse step of one sample and residual cycles of fine steering
     follower = test.follower_side
     leader = test.leader_side
     at_ps = follower.slot_ps(test.hop, 24) + 0.5 * test.frame_ps()
     leader_slot = leader.slot_ps(test.hop, 30)
-    target_slot = leader_slot + (TICK_CYCLES * test.offset - (CYCLES_PER_SAMPLE + 120)) * follower.period
+    target_slot = leader_slot + (TICK_CYCLES * test.offset - (CYCLES_PER_SAMPLE + residual)) * follower.period
     cycle0 = target_slot - FIRST_SLOT_CYCLE * follower.period
     test.reset(test.follower, at_ps, cycle0)
     test.expect.update({"relock": True, "coarse_min": 1, "events": {test.follower: ["lock"]},
@@ -596,6 +596,28 @@ TESTS = {
     # a residual of -25 cycles is about the error at which the proportional term alone cancels 100 ppm
     "bil-overlap-lock-100ppm": (lambda t: t_overlap_lock(t, -25), "large", 91, 8, "a", 100.0, 0, 35.0, 300.0,
                                 0, {}),
+    # Shorter scenes of the cases that wait for a lock at 30 to 100 ppm or after a wide step, which run in
+    # make bil-full. At hop 16 and 32 a lock window of 8 cycles lets the proportional term carry 15.6 ppm,
+    # so near that drift the lock comes soon after the acquisition, and a holdover from it drifts further
+    # than one at 100 ppm, whose integral has learnt more of the drift by then. The workloads run at 25 ppm,
+    # a fine correction in about every tenth sample, so that every frame of their windows has one.
+    "bil-lock-hop32-10ppm": (lambda t: t_lock(t, 40020), "large", 92, 32, "a", -10.0, 0, 44.0, 40.0, 0, {}),
+    "bil-hold-offset-20ppm": (lambda t: t_hold(t, -8), "small", 93, 16, "b", -20.0, 45, 22.0, 18.0, 0, {}),
+    "bil-holdover-long-hop32-15ppm": (lambda t: t_holdover_long(t, CYCLES_PER_SAMPLE - 5), "large", 94, 32, "a",
+                                      15.0, 0, 54.0, 300.0, 0, {}),
+    "bil-hop-both-coarse-10ppm": (lambda t: t_hop_both(t, 16, True, 20), "large", 95, 8, "a", 10.0, 0, 28.0,
+                                  24.0, 0, {}),
+    # the relock takes about 30 ms after a step of 120 or 150 cycles and about 13 ms after 20 or 30
+    "bil-reset-leader-near": (lambda t: t_reset_leader(t, 30), "large", 96, 8, "a", 40.0, 0, 44.0, 12.0, 24.0,
+                              {"loss_count": 8}),
+    "bil-reset-follower-near": (lambda t: t_reset_follower(t, 20), "large", 97, 8, "b", -40.0, 30, 36.0, 8.0,
+                                20.0, {}),
+    # the activity window is 40 ms, as in aco-activity, and both windows start past the lock bound
+    "bil-latency-25ppm": (lambda t: t_follower_workload(t, LATENCY_BODY, 0.0), "large", LATENCY_SEED, 16, "a",
+                          -25.0, 0, 4.0, 32.0, 0, {"sleep_samples": 24}),
+    "bil-activity-25ppm": (lambda t: t_follower_workload(t, lambda program: ACTIVITY_BODY(program, window_ms=40),
+                                                         25.0), "large", ACTIVITY_SEED, 16, "a", -25.0, 0, 4.0,
+                           32.0, 0, {"sleep_samples": 24}),
 }
 
 
