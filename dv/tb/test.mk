@@ -156,16 +156,34 @@ $(foreach entry,$(filter $(addsuffix :%,$(TOP_GATES)),$(TOP_LIST)),$(eval $(call
 TOP_RUNS += $(foreach name,$(TOP_GATES),$(BUILD_DIR)/$(name)-gates-open/sim.status)
 
 # Runs start in this order, longest first by the CPU times in Top-level verification, section Suite
-# schedule, so that no long run starts late. Unit tests are named by their target and run only in make
-# test. A run missing from the list starts ahead of it.
+# schedule, so that no long run starts late. Unit and two-processor tests are named by their target and
+# run only in make test. A run missing from the list starts ahead of it.
 SUITE_ORDER := \
+	test-bil-activity-25ppm \
+	test-bil-latency-25ppm \
+	test-bil-holdover-long-hop32-15ppm \
+	test-bil-holdover-100ppm \
+	test-bil-reset-leader-near \
+	test-bil-holdover-at-lock \
+	test-bil-lock-hop32-10ppm \
+	test-bil-hold-offset-20ppm \
+	test-bil-sleep-one-side \
+	test-bil-reset-follower-near \
+	test-bil-overlap-lock-100ppm \
+	test-bil-lock-hop4 \
+	test-bil-bit-errors \
+	test-bil-holdover \
 	dr8-sleep-gates-open \
+	test-bil-hop-both \
+	test-bil-hop-one-side \
 	e2e-small-gates-open \
 	aco-sleep \
+	test-bil-hop-both-coarse-10ppm \
 	rand-small-2 \
 	e2e-small \
 	rand-small-4 \
 	rand-small-5 \
+	test-bil-hold-offset0 \
 	small-hop32 \
 	rand-small-1 \
 	rand-small-3 \
@@ -175,7 +193,9 @@ SUITE_ORDER := \
 	test-ctl \
 	activity \
 	dr7-width-commit \
+	test-bil-role-conflict \
 	rand-large-1 \
+	test-bil-overlap-lock \
 	dr4-hop-change \
 	dr3-stim-disable \
 	rand-large-3 \
