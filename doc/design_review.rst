@@ -172,7 +172,8 @@ and the unit specifications by working cases through it.
      - ``test-stim`` (coarse_hop: 32 to 4 with k = 1 and 30, 4 to 32 with k = 3 and 2, where the case
        generator checks that a plain slot-to-slot shift would put pulses among those of the previous
        frame), the wci_stim and wci_stim_checker proofs with a free k at every slot,
-       ``test-bil-hop-both`` and ``test-bil-hop-both-coarse`` (both implant models on)
+       ``test-bil-hop-both``, ``test-bil-hop-both-coarse-10ppm`` and ``test-bil-hop-both-coarse`` (run by
+       ``make bil-full``), all with both implant models on
    * - A lock target of 150 ms is out of reach. After the coarse step up to 2,000 cycles remain, and
        against a drift of 100 ppm a slew of 250 ppm gains at most 0.6 cycles per sample, so the fine
        acquisition alone takes 3,333 samples (208 ms).
@@ -236,8 +237,9 @@ and hop 32 with crystals up to 100 ppm apart.
      - Holdover sets the frequency word to the integral and leaves the integral unchanged. The integral
        is never loaded from the clamped word.
      - ``test-bil-holdover-long-hop32`` and ``test-bil-slew-loss-hop32`` (run by ``make bil-full``,
-       outside ``make test``), ``test-bil`` (holdover_integral and holdover_saturated: the first message
-       after a holdover starts from the integral held, also when the word was saturated)
+       outside ``make test``), ``test-bil-holdover-long-hop32-15ppm``, ``test-bil`` (holdover_integral and
+       holdover_saturated: the first message after a holdover starts from the integral held, also when the
+       word was saturated)
    * - An unlocked follower that sends in every slot, half a frame after its own slot, is deaf to the
        leader whenever the two messages meet in the half-duplex radio. At hop 4 this happens for about
        one initial phase in five, and with equal crystals it never ends.

@@ -1422,9 +1422,14 @@ Tests
 finished with no assertion or testbench error, which includes the implant rules and pin phases of both sides
 and the radio checks, the bench check passed, which includes the frame comparison of both sides, and the
 model of wci_bil replayed both logs without a mismatch and met the expectations of ``test.json``. The 20
-tests of ``dv/tb/bil.mk`` below run in ``make test``, on a binary with coverage whose data are merged with
-those of the other tests. ``make bil-full`` runs the three tests of about 300 ms on a binary without
-coverage, outside ``make test``.
+tests of the first list of ``dv/tb/bil.mk`` run in ``make test``, on a binary with coverage whose data are
+merged with those of the other tests. ``make bil-full`` runs the other eleven on a binary without coverage,
+outside ``make test``. Three of them run for about 300 ms. The other eight wait for a lock at 30 to
+100 ppm or for a relock after a step of 120 or 150 cycles, which took 6 to 14 minutes of CPU time each on
+that binary (see Suite schedule). ``make test`` runs each of the eight in a shorter scene of its own, named
+after it, that checks the same rules with a smaller drift or step. The latency and activity cases keep fine
+corrections in every frame of their windows at -25 ppm, and the shorter activity case measures 40 ms
+instead of 80 ms, as aco-activity does.
 
 The lock bound of each test is a test parameter chosen for a short run, not a target. The settle window
 holds off the lock until the error changes by at most settle_window cycles from one steering message to
@@ -1436,7 +1441,10 @@ of lock-hop4 (16 to 24 ms), lock-hop32 (40 to 70 ms), hold-offset (14 to 66 ms),
 30 ms), bit-errors (8 to 26 ms), hop-both-coarse (24 to 90 ms), reset-leader (8 to 12 ms, with a relock
 window of 45 ms instead of 26 ms and a length of 70 ms), the relock window of reset-follower (28 to
 45 ms, with a length of 65 ms) and sleep-one-side (8 to 24 ms) were raised for that reason. The five
-tests added with the settle window take the target of 300 ms as their bound.
+tests added with the settle window take the target of 300 ms as their bound. The bounds of the shorter
+scenes lie 2 to 7 ms above their lock times on the RTL, and the relock windows of reset-leader-near and
+reset-follower-near 5 to 8 ms beyond their relocks, while holdover-long-hop32-15ppm keeps the target of
+300 ms.
 
 Unless the table says otherwise, a test requires a lock within its bound, a slot error of at most 32 cycles
 from the first lock on, no unlock after the first lock, no conflict or mismatch on either side, and no lock
@@ -1454,10 +1462,14 @@ the error is the follower's phase error at the leader's first message.
      - large, 4, 32 ms
      - +40 ppm, error -7,850 cycles, so that a coarse step of 2 samples leaves about 150 cycles
      - Lock within 24 ms, at least one coarse step
-   * - lock-hop32
+   * - lock-hop32 (``bil-full``)
      - large, 32, 80 ms
      - -40 ppm, error 40,100 cycles, so that a coarse step of 10 samples leaves about 100 cycles
      - Lock within 70 ms, at least one coarse step
+   * - lock-hop32-10ppm
+     - large, 32, 44 ms
+     - -10 ppm, error 40,020 cycles, so that a coarse step of 10 samples leaves about 20 cycles
+     - Lock within 40 ms, at least one coarse step
    * - lock-full-hop4 (``bil-full``)
      - large, 4, 300 ms
      - -100 ppm, error -2,010 cycles, just past the coarse limit
@@ -1470,10 +1482,14 @@ the error is the follower's phase error at the leader's first message.
      - large, 8, 22 ms
      - +30 ppm, offset 0, error 5 cycles
      - Lock within 8 ms
-   * - hold-offset
+   * - hold-offset (``bil-full``)
      - small, 16, 76 ms
      - Leader b, -60 ppm, offset 45 ticks, error -8 cycles
      - Lock within 66 ms
+   * - hold-offset-20ppm
+     - small, 16, 22 ms
+     - Leader b, -20 ppm, offset 45 ticks, error -8 cycles
+     - Lock within 18 ms
    * - holdover
      - large, 8, 28 ms
      - +40 ppm, error 6 cycles, loss count 16. The messages that start from 15 to 20 ms are lost, which is
@@ -1494,11 +1510,16 @@ the error is the follower's phase error at the leader's first message.
      - Lock within 300 ms, at least one coarse step, a slot error within 32 cycles through the holdover.
        The last steering message before the loss must be the one that gave the lock, and the follower must
        pass exactly loss_count - 1 slots without a steering message while locked
-   * - holdover-long-hop32
+   * - holdover-long-hop32 (``bil-full``)
      - large, 32, 100 ms
      - +100 ppm, error 3,900 cycles, so that a coarse step of one sample leaves about -100 cycles. From the
        third leader message after the lock on, loss_count - 2 messages are lost
      - As holdover-at-lock, except that two messages are delivered between the lock and the loss
+   * - holdover-long-hop32-15ppm
+     - large, 32, 54 ms
+     - +15 ppm, error 3,995 cycles, so that a coarse step of one sample leaves about -5 cycles. From the
+       third leader message after the lock on, loss_count - 2 messages are lost
+     - As holdover-long-hop32
    * - slew-loss-hop32 (``bil-full``)
      - large, 32, 305 ms
      - +100 ppm, error 1,000 cycles, below the coarse limit, so the whole error is slewed with fine
@@ -1537,40 +1558,62 @@ the error is the follower's phase error at the leader's first message.
      - large, 8, 26 ms
      - -30 ppm, error -5 cycles. Both sides commit hop 16 at 0.4 of a frame after the leader's slot 30
      - Lock within 8 ms. Both sides must take hop 16
-   * - hop-both-coarse
+   * - hop-both-coarse (``bil-full``)
      - large, 8, 100 ms
      - +30 ppm, error 8,200 cycles. The leader's first message arrives a quarter frame after the follower's
        first slot and requests a coarse step in that slot interval, whose boundary also commits hop 16 on
        both sides
      - Lock within 90 ms, at least one coarse step. A slot must end the coarse step and start hop 16
-   * - reset-leader
+   * - hop-both-coarse-10ppm
+     - large, 8, 28 ms
+     - As hop-both-coarse at +10 ppm with an error of 8,020 cycles, so that the coarse step of 2 samples
+       leaves about 20 cycles
+     - Lock within 24 ms, at least one coarse step. A slot must end the coarse step and start hop 16
+   * - reset-leader (``bil-full``)
      - large, 8, 70 ms
      - +40 ppm, error 7 cycles, loss count 8. The leader is reset at 0.7 of a frame after its slot 30 and
        released so that its new grid lies 150 cycles after the old one, after about 6 ms without a message
      - Lock within 12 ms, then an unlock and a new lock at the follower, with the slot error not compared
        for 45 ms from the reset. The leader must be reset
-   * - reset-follower
+   * - reset-leader-near
+     - large, 8, 44 ms
+     - As reset-leader, with the new leader grid 30 cycles after the old one
+     - As reset-leader, with the slot error not compared for 24 ms from the reset
+   * - reset-follower (``bil-full``)
      - large, 8, 65 ms
      - Leader b, -40 ppm, offset 30 ticks, error -6 cycles. The follower is reset half a frame after its
        slot 24 and released so that it needs a coarse step of one sample and 120 cycles of fine steering
      - Lock within 8 ms, a new lock after the reset, at least one coarse step, with the slot error not
        compared for 45 ms from the reset. The follower must be reset
+   * - reset-follower-near
+     - large, 8, 36 ms
+     - As reset-follower, released so that the follower needs a coarse step of one sample and 20 cycles of
+       fine steering
+     - As reset-follower, with the slot error not compared for 20 ms from the reset
    * - sleep-one-side
      - large, 8, 36 ms
      - +50 ppm, error 5 cycles, sleep after 160 quiet samples. The follower's scene is silent from 8 to 30
        ms
      - Lock within 24 ms. The follower must fall asleep while locked
-   * - latency
-     - large, 16, 73 ms
+   * - latency (``bil-full``)
+     - large, 16, 138 ms
      - +50 ppm, error 4,009 cycles, so that a coarse step of one sample leaves 9 cycles. The leader sleeps
-       in silence. The follower commits hop and role and then runs the program of test-top-latency
-     - Lock within 12 ms, at least one coarse step. The checks of a follower workload below, with the
+       in silence. The follower commits hop and role and runs the program of test-top-latency from 65 ms
+       after the release
+     - Lock within 60 ms, at least one coarse step. The checks of a follower workload below, with the
        latency check of test-top-latency
-   * - activity
-     - large, 16, 94 ms
-     - As latency, with the program of test-top-activity from 3 ms after the release, so that the follower
-       is locked when the activity window starts
+   * - latency-25ppm
+     - large, 16, 73 ms
+     - As latency at -25 ppm, with the program from the release
+     - As latency, with a lock within 32 ms
+   * - activity (``bil-full``)
+     - large, 16, 156 ms
+     - As latency, with the program of test-top-activity
      - As latency, with the activity check of test-top-activity
+   * - activity-25ppm
+     - large, 16, 76 ms
+     - As activity at -25 ppm, with a window of 40 ms and the program from 25 ms after the release
+     - As activity, with a lock within 32 ms
 
 The tests below were run one or two at a time with ``make test-bil-<name> JOBS=2`` on the RTL with the
 settle window and the settings of the table above. In each of them the simulation passed and
@@ -1593,7 +1636,7 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 3.0
      - 56
      - One coarse step
-   * - lock-hop32
+   * - lock-hop32 (``bil-full``)
      - 48.002
      - 4.8
      - 14
@@ -1620,7 +1663,7 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 43
      - Lock at 23.015 ms, 6 leader messages lost from the next one at 23.493 ms, 7 follower slots without
        a steering message against a loss count of 8
-   * - holdover-long-hop32
+   * - holdover-long-hop32 (``bil-full``)
      - 58.002
      - 0.7
      - 19
@@ -1641,12 +1684,12 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 6.3
      - 12
      - The follower at hop 12 from 12.948 ms
-   * - reset-leader
+   * - reset-leader (``bil-full``)
      - 8.502
      - 8.2
      - 31
      - Leader reset at 15.835 ms, unlock at 19.485 ms and a new lock at 51.518 ms
-   * - reset-follower
+   * - reset-follower (``bil-full``)
      - 6.001
      - 7.7
      - 25
@@ -1656,7 +1699,7 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 5.4
      - 28
      - Both sides at hop 16 from 15.947 ms
-   * - hop-both-coarse
+   * - hop-both-coarse (``bil-full``)
      - 61.501
      - 2.1
      - 37
@@ -1683,14 +1726,90 @@ and is otherwise unchanged, and with that copy every expectation of ``test.json`
      - 18
      - Four discards at the follower (side a), before its lock
 
-hold-offset (small build), lock-full-hop4, lock-full-hop32, latency and activity were not run with the
-settle window.
+lock-full-hop4 and lock-full-hop32 were not run in that series. hold-offset, latency and activity were run
+later with the shorter scenes below.
 
 sleep-one-side was run with its earlier bound of 8 ms, which its lock time exceeded, and passed every
 other check. The bound was then raised to 24 ms, and the test was not run again.
 
 holdover-long-hop32 was also run once with gains of 8 and 12 at hop 32, before one setting was chosen for
 hops 12 to 32, and then locked after 88.0 ms with a largest slot error of 10.2 cycles over 19 slots.
+
+The shorter scenes and the eight cases moved to ``make bil-full`` were run once each on the current RTL
+with ``make JOBS=2 test-bil-<name>``, at most three at a time, and every one of them passed with every
+check, the pair check with the current model included. lock-hop32, holdover-long-hop32, hop-both-coarse,
+reset-leader and reset-follower gave the figures of the table above again. The others gave these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Lock time (ms)
+     - Largest slot error after lock (cycles)
+     - Follower slots compared
+     - Case reached
+   * - lock-hop32-10ppm
+     - 34.002
+     - 1.4
+     - 3
+     - One coarse step
+   * - hold-offset (``bil-full``)
+     - 43.001
+     - 1.8
+     - 31
+     - None beyond the expectations
+   * - hold-offset-20ppm
+     - 14.001
+     - 7.6
+     - 6
+     - None beyond the expectations
+   * - holdover-long-hop32-15ppm
+     - 28.002
+     - 5.5
+     - 11
+     - Lock at 30.515 ms, 6 leader messages lost from 36.493 ms, two messages after the lock, 7 follower
+       slots without a steering message against a loss count of 8
+   * - hop-both-coarse-10ppm
+     - 18.502
+     - 8.7
+     - 8
+     - The slot at 1.485 ms ends a coarse step of 2 samples and starts hop 16
+   * - reset-leader-near
+     - 8.502
+     - 8.2
+     - 21
+     - Leader reset at 15.835 ms, unlock at 19.485 ms and a new lock at 32.516 ms
+   * - reset-follower-near
+     - 6.001
+     - 7.7
+     - 17
+     - Follower reset at 12.750 ms and a new lock at 27.515 ms
+   * - latency (``bil-full``)
+     - 42.002
+     - 1.7
+     - 94
+     - See Follower workloads
+   * - latency-25ppm
+     - 25.001
+     - 2.5
+     - 46
+     - See Follower workloads
+   * - activity (``bil-full``)
+     - 42.002
+     - 1.7
+     - 112
+     - See Follower workloads
+   * - activity-25ppm
+     - 25.001
+     - 2.5
+     - 49
+     - See Follower workloads
+
+At 15 ppm and hop 32 the follower locks while the proportional term still carries much of the drift. The
+largest slot error of holdover-long-hop32-15ppm, 5.5 cycles at the last slot of its holdover, is therefore
+larger than the 0.7 cycles of holdover-long-hop32 at 100 ppm, whose integral has learnt more of the drift
+by the lock. A holdover of 7 slots at hop 32 may add up to 14 cycles (Washoe-CI interface specification,
+section Settings).
 
 Frame comparison
 ----------------
@@ -1748,8 +1867,8 @@ checker replaces it with the rule of the interface specification for a steered t
 Without a correction every rule of the right column gives the value of the middle one, so the leader and a
 unit with the role off are checked by the same code. A side fails when no frame or keepalive is compared. A
 side whose scene is not silent from start to end must have an analysis frame, at least one checked record
-of every stage and a pulse record on the link, and a side that sleeps throughout (the leader of bil-latency
-and bil-activity) must have no analysis frame. No two-processor test enables telemetry, so the model expects
+of every stage and a pulse record on the link, and a side that sleeps throughout (the leader of every follower
+workload) must have no analysis frame. No two-processor test enables telemetry, so the model expects
 a telemetry field of 0 in every frame, and the side fails on any answer of the implant. A frame that the
 implant drops at a reset must be one that the model expects cut.
 
@@ -1864,9 +1983,10 @@ side by side on the same binary.
 Follower workloads
 ------------------
 
-The targets of latency and activity must hold on a locked follower as well. In bil-latency and
-bil-activity side b runs the program of test-top-latency or test-top-activity with its seed, so its audio,
-tables and trees are those of the single-processor test. The follower writes the hop, the BIL block and a
+The targets of latency and activity must hold on a locked follower as well. In bil-latency, bil-activity
+and their shorter scenes side b runs the program of test-top-latency or test-top-activity with its seed, so
+its audio, tables and trees are those of the single-processor test. bil-activity-25ppm runs that program
+with an activity window of 40 ms instead of 80 ms. The follower writes the hop, the BIL block and a
 commit first, and the program of the single-processor test then commits again at its own place. The
 generator writes that program's stimulus and ``setup.json`` to the folder ``b`` of the test, where the
 monitor writes its logs.
@@ -1877,33 +1997,37 @@ decimators as well. The latency and activity are then measured with ``check_late
 also fails when the follower is not locked before the measured window, loses lock, has no coarse step before
 the window, or has a frame interval in the window without a fine correction.
 
-The follower gave the figures below. The latency figures are from the runs of the Suite schedule, and
-the activity figures from later runs of ``make test-top-activity`` and ``make test-bil-activity``. The
-activity check of the follower passed in that run of ``test-bil-activity``, but the test failed, because
-the follower locked at cycle 1,760,888, after the window had started at cycle 901,425, and because the
-log check of wci_bil rejected the cfg lines of both sides (11 fields expected, 12 logged).
+The follower gave the figures below in the runs of section Tests. The single-processor figures are from
+earlier runs of ``make test-top-latency`` and ``make test-top-activity``. At +50 ppm the follower's crystal
+is slow and its corrections shorten sample periods, so its slots lie 2,399 or 2,400 cycles after their
+boundaries. At -25 ppm they lengthen them, the slots lie 2,400 or 2,401 cycles after their boundaries, and
+a lengthened period between the last sample and the first record bit gives the one cycle of latency more.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - test-top-latency or test-top-activity
-     - Follower
-     - Make target
+     - Follower at +50 ppm (``bil-full``)
+     - Follower at -25 ppm (``make test``)
    * - Latency, last sample to first record bit, worst of 36 frames
      - 3,825 cycles
-     - 3,825 cycles, with 119 of the 575 sample periods of the window corrected by a cycle and the slots
-       2,399 or 2,400 cycles after their boundaries
-     - ``test-bil-latency``
-   * - Enabled flop-cycles over 80 ms, probed at every clock gate
-     - 1.51 %
-     - 1.53 %, with 256 of the 1,279 sample periods of the window corrected by a cycle
-     - ``test-bil-activity``
+     - 3,825 cycles, locked 58.6 ms before the window, with 115 of the 575 sample periods of the window
+       corrected by a cycle (``test-bil-latency``)
+     - 3,826 cycles, locked 10.6 ms before the window, with 58 of the 575 sample periods corrected
+       (``test-bil-latency-25ppm``)
+   * - Enabled flop-cycles, probed at every clock gate
+     - 1.51 % over 80 ms
+     - 1.53 % over 80 ms, locked 32.6 ms before the window, with 256 of the 1,279 sample periods of the
+       window corrected by a cycle (``test-bil-activity``)
+     - 1.53 % over 40 ms, locked 9.6 ms before the window, with 64 of the 639 sample periods corrected
+       (``test-bil-activity-25ppm``)
 
-In both tests the activity check counts wci_bil at the edges of its own gate. In test-top-activity the role
-is off and wci_bil had no edge in the window. The clock of the follower's wci_bil must have at least one
-edge for every sample period of the window, because it runs in every ``tick.sample`` cycle. It had 16.2
-edges per 1,000 cycles in the window, about 65 per sample period.
+In every workload the activity check counts wci_bil at the edges of its own gate. In test-top-activity the
+role is off and wci_bil had no edge in the window. The clock of the follower's wci_bil must have at least one
+edge for every sample period of the window, because it runs in every ``tick.sample`` cycle. It had 17.6
+edges per 1,000 cycles in the window of bil-activity and 17.5 in that of bil-activity-25ppm, about 70 per
+sample period.
 
 Limits
 ------
@@ -1913,13 +2037,19 @@ to send later, the bits before that start stay delivered, and the receiver gets 
 discards. The radio has a fixed latency and fixed strobe timing, so the synchronizer sees no jitter between
 bits. Both sides of a test use the same build.
 
-The lock tests of ``make test`` run at a drift of 40 ppm and leave 100 to 150 cycles of fine acquisition
-after the coarse step, so their bounds are 24 ms at hop 4 and 70 ms at hop 32. The worst case of the 300 ms
-target, a drift of 100 ppm with an error near the coarse limit, is reached on the RTL only by
+The lock tests of ``make test`` leave 150 cycles of fine acquisition after the coarse step at hop 4 and
++40 ppm (lock-hop4, bound 24 ms) and 20 cycles at hop 32 and -10 ppm (lock-hop32-10ppm, bound 40 ms).
+lock-hop32 in ``make bil-full`` leaves 100 cycles at -40 ppm, with a bound of 70 ms. The worst case of the
+300 ms target, a drift of 100 ppm with an error near the coarse limit, is reached on the RTL only by
 ``make bil-full``. Before the settle window, lock-full-hop32 locked after 278 ms against its bound of
 295 ms. The full lock tests have not been run with the settle window, and at hop 32 and 100 ppm the
 settle window makes a late lock more likely, because the error must change by at most 2 cycles per message
 against a drift of 12.8 cycles per frame.
+
+The shorter scenes of ``make test`` run at a smaller drift or step than the cases they shorten, so a lock
+that waits for the integral to learn 30 to 100 ppm, a relock after a step of 120 or 150 cycles and the
+workloads at +50 ppm are reached only by ``make bil-full``. Its binary has no coverage, so these runs add
+nothing to the coverage figures, and the change of coverage from moving them was not measured.
 
 holdover runs the follower at 40 ppm with a fixed loss window. Before the settle window, holdover-100ppm
 gave a slot error of 46.1 cycles, because its follower locked 3.5 ms after its first steering message with
@@ -2152,25 +2282,34 @@ the user and system time of ``make TOP_BATCH=0 JOBS=2 <folder>/<run>/sim.status`
 or of ``make JOBS=2 test-<unit>`` for a unit test with both of its builds, measured with ``/usr/bin/time``
 on the 8-core machine while two layout runs took about seven of its threads. The runs were measured two
 at a time, except e2e-hop4 and dr8-sleep, which ran beside three other simulations. The small build
-simulates at about half the speed of the large one.
+simulates at about half the speed of the large one. The two-processor tests are given by their make
+targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both checks included.
 
 .. list-table::
    :header-rows: 1
 
    * - CPU time
      - Runs in the order of ``SUITE_ORDER``, with their CPU time in s
-   * - Over 150 s
-     - dr8-sleep-gates-open (208), e2e-small-gates-open (205), aco-sleep (195), rand-small-2 (176),
-       e2e-small (170), rand-small-4 (166), rand-small-5 (165), small-hop32 (151)
+   * - Over 300 s
+     - test-bil-activity-25ppm (564), test-bil-latency-25ppm (541), test-bil-holdover-long-hop32-15ppm
+       (403), test-bil-holdover-100ppm (362), test-bil-reset-leader-near (358), test-bil-holdover-at-lock
+       (350)
+   * - 150 to 300 s
+     - test-bil-lock-hop32-10ppm (298), test-bil-hold-offset-20ppm (291), test-bil-sleep-one-side (279),
+       test-bil-reset-follower-near (273), test-bil-overlap-lock-100ppm (272), test-bil-lock-hop4 (240),
+       test-bil-bit-errors (222), test-bil-holdover (217), dr8-sleep-gates-open (208), test-bil-hop-both
+       (208), test-bil-hop-one-side (208), e2e-small-gates-open (205), aco-sleep (195),
+       test-bil-hop-both-coarse-10ppm (192), rand-small-2 (176), e2e-small (170), rand-small-4 (166),
+       rand-small-5 (165), test-bil-hold-offset0 (160), small-hop32 (151)
    * - 100 to 150 s
      - rand-small-1 (149), rand-small-3 (149), reset-small (144), dr8-sleep (140),
        e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit (102)
    * - 70 to 100 s
-     - rand-large-1 (92), dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6
-       (83), e2e-hop4-gates-open (79), e2e-hop16 (79), rand-large-2 (78), latency-all-channel (78),
-       aco-response (78), e2e-all-channel (77), latency (77), rand-large-5 (75), accuracy (75),
-       test-stim (74), telemetry-gates-open (74), zc (73), reset (72), dr5-reset-hop4 (72),
-       dr1-long-phase-hop32 (71)
+     - test-bil-role-conflict (99), rand-large-1 (92), test-bil-overlap-lock (92), dr4-hop-change (90),
+       dr3-stim-disable (86), rand-large-3 (84), rand-large-6 (83), e2e-hop4-gates-open (79), e2e-hop16 (79),
+       rand-large-2 (78), latency-all-channel (78), aco-response (78), e2e-all-channel (77), latency (77),
+       rand-large-5 (75), accuracy (75), test-stim (74), telemetry-gates-open (74), zc (73), reset (72),
+       dr5-reset-hop4 (72), dr1-long-phase-hop32 (71)
    * - 40 to 70 s
      - aco-activity (70), e2e-hop32 (70), e2e-hop4 (67), dr1-in-phase-hop4 (66), rand-large-4 (66),
        aco-reset (65), aco-enable (63), dr2-drop (61), corner-swap-mid-traversal (58), aco-tone (57),
@@ -2193,14 +2332,77 @@ test-aco is not in ``SUITE_ORDER`` either. With ``make JOBS=2 test-aco`` it took
 122 s of wall time, of which the build took about 10 s and the fade_shift scenario, with its fade of 4,096
 samples, about 30 s.
 
-The tests of bilateral synchronization are not in ``SUITE_ORDER``, so they start ahead of the listed
-runs. Their binaries (``bil-top-large`` and ``bil-top-small`` in the build folder) are built by the suite
-make itself, not with the top-level binaries, so a failed build fails only the tests of the two-processor
-bench. The times below are user and system time from ``/usr/bin/time`` on the 8-core machine, shared with
-other work at a load average of 9 to 12. ``test-bil-model`` and ``test-bil`` ran at the same time, then the
-large binary was built alone, and then the two simulations ran side by side. bil-latency and bil-activity
-were measured later, side by side at a similar load, each with its generator, simulation and checks. The
-small binary, the other eleven bilateral runs and ``make bil-full`` were not measured.
+The two-processor tests are listed in ``SUITE_ORDER`` like the other runs. Their CPU times above were
+measured at most three at a time, at a load average that rose from 1 to 16 as layout runs started, each on
+the binary with coverage after it had been built. Listed by CPU time, the longest of them start first, and
+the short ones start among the top-level runs of their length instead of taking every core at the start
+ahead of longer runs, so that only short runs are left for the end of the suite. Their binaries
+(``bil-top-large`` and ``bil-top-small`` in the build folder) are built by the suite make itself when the
+first test of each build starts, not with the top-level binaries, so a failed build fails only the tests of
+the two-processor bench.
+
+The eight cases of ``make bil-full`` that ``make test`` runs in shorter scenes were measured in the same
+way on the binary without coverage. Each shorter scene is given with the case it replaces in
+``make test``. The times of ``test-bil-model``, ``test-bil`` and the large binary were measured earlier,
+at a load average of 9 to 12, and the small binary was not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case in ``make bil-full``
+     - Simulated (ms)
+     - CPU time (s)
+     - Shorter scene in ``make test``
+     - Simulated (ms)
+     - CPU time (s)
+   * - activity
+     - 156
+     - 810
+     - activity-25ppm
+     - 76
+     - 564
+   * - latency
+     - 138
+     - 724
+     - latency-25ppm
+     - 73
+     - 541
+   * - hop-both-coarse
+     - 100
+     - 510
+     - hop-both-coarse-10ppm
+     - 28
+     - 192
+   * - holdover-long-hop32
+     - 100
+     - 471
+     - holdover-long-hop32-15ppm
+     - 54
+     - 403
+   * - hold-offset
+     - 76
+     - 468
+     - hold-offset-20ppm
+     - 22
+     - 291
+   * - lock-hop32
+     - 80
+     - 395
+     - lock-hop32-10ppm
+     - 44
+     - 298
+   * - reset-leader
+     - 70
+     - 383
+     - reset-leader-near
+     - 44
+     - 358
+   * - reset-follower
+     - 65
+     - 339
+     - reset-follower-near
+     - 36
+     - 273
 
 .. list-table::
    :header-rows: 1
@@ -2221,26 +2423,9 @@ small binary, the other eleven bilateral runs and ``make bil-full`` were not mea
      - ``make JOBS=2 <folder>/bil-top-large/Vwci_tb_bil``
      - 133
      - 87
-   * - lock-hop4, 24 ms simulated, generator included
-     - ``make JOBS=2 <folder>/bil-lock-hop4/sim.status``
-     - 122
-     - 123
-   * - hop-one-side, 26 ms simulated, generator included
-     - ``make JOBS=2 <folder>/bil-hop-one-side/sim.status``
-     - 128
-     - 129
-   * - Checks of both tests after their simulations
-     - ``make test-bil-lock-hop4 test-bil-hop-one-side JOBS=2``
-     - 0.7
-     - 1.0
-   * - bil-latency, 73 ms simulated
-     - ``make JOBS=2 test-bil-latency``
-     - 458
-     - 461
-   * - bil-activity, 94 ms simulated
-     - ``make JOBS=2 test-bil-activity``
-     - 595
-     - 597
+
+The 20 two-processor tests of ``make test`` took 5,629 s of CPU time together, 2,920 s of it in the eight
+shorter scenes. The whole suite with them has not been timed.
 
 Run lengths
 -----------
@@ -2343,11 +2528,13 @@ the data files of all tests together are the same before and after.
      - 1523
      - 1316
 
-The programs of the bilateral tests in ``make test`` end 14 to 46 ms after the start, and the watchdog
-limits of ``dv/tb/bil.mk`` lie 14 to 20 ms beyond them. The two processors of the bench simulated about
-26,000 cycles per second together, 1.54 million cycles on each side of lock-hop4 in 120 s of CPU time and
-1.66 million on each side of hop-one-side in 126 s (the Verilator reports of the runs above). The two lock
-runs of ``make bil-full`` simulate 300 ms each on a binary without coverage, outside ``make test``.
+The programs of the bilateral tests in ``make test`` end 14 to 76 ms after the start, and the watchdog
+limits of ``dv/tb/bil.mk`` lie 10 to 20 ms beyond them. In an earlier series the two processors of the
+bench simulated about 26,000 cycles per second together, 1.54 million cycles on each side of lock-hop4 in
+120 s of CPU time and 1.66 million on each side of hop-one-side in 126 s (the Verilator reports of those
+runs). In the runs of section Suite schedule, on the current RTL and at a load average of about 11, lock-hop4
+simulated 2.05 million cycles on each side in 240 s, about 17,000 cycles per second together. The runs of
+``make bil-full`` simulate 65 to 300 ms each on a binary without coverage, outside ``make test``.
 
 Limits
 ======

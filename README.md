@@ -87,7 +87,7 @@ bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy.
 The release targets run outside CI: `make synth` (the whole block), `make pnr` (the layout of every
 unit of both builds, each checked by `make pnr-report`), `make gl-test` and `make gl-reset` (the synthesized netlist), and
 `make activity-full` and `make activity-full-aco` (the 0.5 s activity workload, the second with the acoustic output on), `make bil-full` (the three 300 ms lock runs of
-bilateral synchronization) and `make bil-sweep` (the whole sweep of the loop settings in the model). They need the OpenROAD flow scripts (`FLOW_HOME`,
+bilateral synchronization and the eight two-processor cases that wait for a lock at 30 to 100 ppm or after a wide step) and `make bil-sweep` (the whole sweep of the loop settings in the model). They need the OpenROAD flow scripts (`FLOW_HOME`,
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
 
@@ -113,12 +113,12 @@ corruption of data, or a hang.
 | Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 99 of 99 passed in the last `.ci/run` on a clean clone (14 unit tests, 57 top-level tests, 5 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
-| Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency` |
+| Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles at +50 ppm and 3,826 cycles at -25 ppm | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency-25ppm`, `bil-full` (`test-bil-latency`) |
 | Channel level error, level before gain against a double-precision model, bands within 60 dB of full scale (large build) | at most 0.2 dB | 0.082 dB | `test-top-accuracy` |
 | Enabled flop-cycles, speech-shaped workload, 8 of 22 channels at 900 pulses per second programmed per channel (period 35,556). 941 per second per selected channel reached the link over 0.5 s, more than programmed because a channel that enters the n-of-m selection is restarted at its stagger near the window start (Washoe-CI interface specification, section Windows and timers), edges counted at every clock gate instance (unit, row and table gates) and weighted by the flops that Yosys places behind it after `proc` and `flatten` | at most 8 % over 0.5 s | 1.51 % of 28,271 flops over 0.5 s, with the acoustic output off | `activity-full` |
 | Enabled flop-cycles, same workload and basis over 80 ms | | 1.51 % of 28,271 flops, wci_bil and wci_aco without a clock edge in the window. 16,090 of the flops sit behind row and table gates, and every row and table gate meets its own edge count for a window without writes (none, or the count that follows from the samples) | `test-top-activity` |
 | Edges of a table row written inside the window | equal to the writes, none at the other rows | 2 edges for 2 writes to one electrode map row, none at the other 21 | `test-top-activity-row-write` |
-| Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.53 %, with 256 of the 1,279 sample periods of the window corrected by a cycle, the follower locked 32.6 ms before the window | `test-bil-activity` |
+| Enabled flop-cycles on a locked follower, same workload and basis over 80 ms, with fine corrections in the window | at most 8 % | 1.53 % at +50 ppm, with 256 of the 1,279 sample periods of the window corrected by a cycle and the follower locked 32.6 ms before the window. 1.53 % over 40 ms at -25 ppm in `make test`, with 64 of 639 sample periods corrected | `bil-full` (`test-bil-activity`), `test-bil-activity-25ppm` |
 | Clock edges at wci_fft, wci_feat and wci_tree after 100 ms below the wake threshold | none | none, and none with the acoustic output on, which keeps running through the sleep | `test-top-dr8-sleep`, `test-top-aco-sleep` |
 | Enabled flop-cycles with the acoustic output on, same workload and basis (8 of 22 channels at 900 pulses per second, speech), probed gates | at most 8 % over 0.5 s | 1.58 % of 28,271 flops over 0.5 s, with wci_aco clocked in 26.2 of every 1,000 cycles and its output equal to the model at all 652,907 ticks, and 1.58 % over 40 ms in `make test` | `activity-full-aco`, `test-top-aco-activity` |
 | Acoustic tone levels at the modulator input x_m, 125 Hz to the crossover, within 60 dB of full scale, against a double-precision model with the same quantized coefficients and gains | within 0.1 dB | RTL: 0.007 dB over 9 tones at -5.3 to -58.7 dB through the front microphone, beamformer adaptive, 1 kHz crossover. Model: 0.019 dB over 90 tones down to -60 dB with Linkwitz-Riley crossovers at 250 Hz, 500 Hz and 1 kHz and Butterworth at 500 Hz and 1 kHz. The RTL equals the bit-exact model at every PDM tick in every acoustic test | `test-top-aco-response`, `test-aco-model` |
@@ -142,7 +142,7 @@ corruption of data, or a hang.
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
 | Forward link bits on the 2 Mb/s grid (32 cycles a bit, or 31 or 33 for the one bit of a sample with a fine correction), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests and of both sides of the two-processor tests | `test` |
 | Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 211 ms at hop 4 and 254 ms at hop 32 on the RTL, and 134 ms at hop 32 with one leader message lost in the middle of the slew (slew-loss-hop32). Over the 288 cases of the sweep at most 211.25 ms at hop 4, 216.5 ms at hop 8, 250 ms at hop 16 and 254 ms at hop 32 | `bil-full`, `bil-sweep` |
-| Follower slots once locked, against the leader's slots plus the offset, through a holdover of up to the loss count of slots from any message after lock, the lock message included | within 32 cycles | at most 11.8 cycles over the 288 cases of the sweep (hops 4, 8, 16 and 32, 40 and 100 ppm of either sign, 18 initial phases, holdovers of 1 to 7 lost messages from the lock message and each of the 20 after it), and at most 8.4 cycles over the two-processor tests that lock (holdover, at 40 ppm). holdover-100ppm gives 1.6 cycles, holdover-at-lock 1.4 and holdover-long-hop32 0.7 | `bil-sweep`, `test-bil-sweep`, `test` (`test-bil-*`) |
+| Follower slots once locked, against the leader's slots plus the offset, through a holdover of up to the loss count of slots from any message after lock, the lock message included | within 32 cycles | at most 11.8 cycles over the 288 cases of the sweep (hops 4, 8, 16 and 32, 40 and 100 ppm of either sign, 18 initial phases, holdovers of 1 to 7 lost messages from the lock message and each of the 20 after it), and at most 8.7 cycles over the two-processor tests that lock (hop-both-coarse-10ppm). holdover-100ppm gives 1.6 cycles, holdover-at-lock 1.4, holdover-long-hop32 0.7 at 100 ppm and holdover-long-hop32-15ppm 5.5 at 15 ppm, where less of the drift is in the integral at the lock | `bil-sweep`, `test-bil-sweep`, `test` (`test-bil-*`) |
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
@@ -178,12 +178,13 @@ corruption of data, or a hang.
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
 | Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
-| The three 300 ms lock runs and the whole sweep are outside `make test` | Each lock run takes about 16 minutes and the sweep about 10 minutes on three processes. The suite runs lock-hop4 and lock-hop32, which need a coarse step and a fine acquisition, and four cases of the sweep (`test-bil-sweep`). `make bil-full` runs the worst cases, and lock-full-hop32 locked in 254 ms against 300 ms |
+| The three 300 ms lock runs and the whole sweep are outside `make test` | Each lock run takes about 16 minutes and the sweep about 10 minutes on three processes. The suite runs lock-hop4 and lock-hop32-10ppm, which need a coarse step and a fine acquisition, and four cases of the sweep (`test-bil-sweep`). `make bil-full` runs the worst cases, and lock-full-hop32 locked in 254 ms against 300 ms |
+| Eight two-processor cases run only in `make bil-full`: lock-hop32, hold-offset, holdover-long-hop32, hop-both-coarse, reset-leader, reset-follower, latency and activity | Each waits for a lock at 30 to 100 ppm or after a step of 120 or 150 cycles, which took 6 to 14 minutes of CPU time each on a binary without coverage (Top-level verification, section Suite schedule). `make test` runs each in a shorter scene of its own that checks the same rules: a drift of 10 to 25 ppm, a step of 20 or 30 cycles, and for activity a window of 40 ms instead of 80 ms |
 | In the two-processor tests the zero-crossing filters and telemetry are off and no frame is cut by a reset | Each side's frames are compared with the top-level reference model on the side's own timebase, but the rules for dropped zero-crossing stamps, frames cut by a reset and telemetry time-outs in ticks of a steered side are not reached there. The stamps are covered by the sel unit test with coarse steps |
 | The radio model keeps the bits of a message that were delivered before the receiver started to send | Only a message that starts while the receiver is sending is dropped whole. The receiver discards the short burst as a wrong length |
 | The sweep of the loop settings ran hops 4, 8, 16 and 32 only | The settings are given per hop range, and the hops at the edges of the ranges (5, 6, 11 and 12) and in between were not simulated. The sweep and `test-bil-model` share the independent two-processor simulation, so a misreading of the specification common to it and the bit-exact model would show in neither (Top-level verification, section Bilateral synchronization) |
-| The lock bounds of several two-processor tests were raised with the settle window | They are test parameters chosen for short runs, not the specification's 300 ms, which none exceeds. The settle window holds the lock off until the integral carries the drift, so lock-hop4, lock-hop32, hold-offset, holdover-100ppm, bit-errors, hop-both-coarse, reset-leader, sleep-one-side, latency and activity got longer bounds and runs, each with its reason in `dv/tests/cases/gen_bil.py` |
-| holdover and holdover-100ppm program a loss count of 16 instead of the setting of 8 | Their ten-slot loss would otherwise unlock the follower as specified, and the tests would no longer hold over. holdover-at-lock and holdover-long-hop32 run the longest holdover that the setting allows, 7 slots |
+| The lock bounds of several two-processor tests were raised with the settle window | They are test parameters chosen for short runs, not the specification's 300 ms, which none exceeds. The settle window holds the lock off until the integral carries the drift, so lock-hop4, lock-hop32, hold-offset, holdover-100ppm, bit-errors, hop-both-coarse, reset-leader, sleep-one-side, latency and activity got longer bounds and runs, each with its reason in `dv/tests/cases/gen_bil.py`. The longest of them run in `make bil-full` |
+| holdover and holdover-100ppm program a loss count of 16 instead of the setting of 8 | Their ten-slot loss would otherwise unlock the follower as specified, and the tests would no longer hold over. holdover-at-lock, holdover-long-hop32 and holdover-long-hop32-15ppm run the longest holdover that the setting allows, 7 slots |
 | The activity figure alone cannot show a row gate stuck at its unit enable | Row and table gates hold few flops (110 in the electrode map), so such a fault moves the figure by about 0.0003 %. It is caught by the per-gate edge rule of the activity check, which a planted fault on a copy confirmed (Mutation testing, section Planted fault) |
 | The gate edge probes are left out of the gate-level runs | The netlist has no clock gate wrapper to bind them to |
 | The gate edge rules of the activity check match gate names by pattern, and the row-write check knows the electrode map addresses only | A new gate whose edges follow the samples fails the check until a rule is written for it, and never passes unchecked |
