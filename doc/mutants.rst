@@ -32,8 +32,11 @@ The rows are kept in ``dv/mutants/mutants.tsv``, one per mutant:
 Running
 =======
 
-``make mutants`` runs every row, six at a time with one compile job each. Every test named in the
-table is also run once without a mutant, and a kill only counts where that unmutated run passes. The
+``make mutants`` runs every row, six at a time with one compile job each. A row is run as
+``make <test> COVERAGE=0`` in its copy, because the coverage of a mutant is never read and the
+instrumentation makes every build and simulation longer (see Cost in Code coverage). Every test named in
+the table is also run once without a mutant in the same way, and a kill only counts where that unmutated
+run passes. The
 run checks that the old text is still on the line of the row. When it is not, the line is looked up
 by its text in the same file, and a row whose text is gone is reported as such. The target fails
 when a row survives without a waiver, does not build, runs longer than 900 s or has lost its line. A

@@ -71,7 +71,9 @@ def run_row(row, out, timeout, jobs, keep):
     # child makes must not inherit the jobserver of a calling make
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
-    command = ["make", "--no-print-directory", row["test"], f"BUILD_DIR={copy / 'build'}", f"JOBS={jobs}"]
+    # nobody reads the coverage of a mutant, and the instrumentation slows its build and run
+    command = ["make", "--no-print-directory", row["test"], f"BUILD_DIR={copy / 'build'}", f"JOBS={jobs}",
+               "COVERAGE=0"]
     log = copy / "test.log"
     with log.open("w") as handle:
         process = subprocess.Popen(command, cwd=copy, stdout=handle, stderr=subprocess.STDOUT,
