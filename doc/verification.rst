@@ -1463,7 +1463,7 @@ the error is the follower's phase error at the leader's first message.
      - Setup
      - Must show
    * - lock-hop4
-     - large, 4, 32 ms
+     - large, 4, 26 ms
      - +40 ppm, error -7,850 cycles, so that a coarse step of 2 samples leaves about 150 cycles
      - Lock within 24 ms, at least one coarse step
    * - lock-hop32 (``bil-full``)
@@ -1483,7 +1483,7 @@ the error is the follower's phase error at the leader's first message.
      - -100 ppm, error -2,050 cycles
      - Lock within 295 ms, at least one coarse step
    * - hold-offset0
-     - large, 8, 22 ms
+     - large, 8, 14 ms
      - +30 ppm, offset 0, error 5 cycles
      - Lock within 8 ms
    * - hold-offset (``bil-full``)
@@ -1495,20 +1495,20 @@ the error is the follower's phase error at the leader's first message.
      - Leader b, -20 ppm, offset 45 ticks, error -8 cycles
      - Lock within 18 ms
    * - holdover
-     - large, 8, 28 ms
+     - large, 8, 24 ms
      - +40 ppm, error 6 cycles, loss count 16. The messages that start from 15 to 20 ms are lost, which is
        ten slots, more than interval + 1 and fewer than the loss count
      - Lock within 8 ms and a slot error within 32 cycles through the holdover. The follower must have at
        least interval + 1 slots without a message in the window and be locked at the first of them
    * - holdover-100ppm
-     - large, 8, 45 ms
+     - large, 8, 36 ms
      - +100 ppm, error 6 cycles, loss count 16. The radio lets two leader messages through after the
        follower's lock and then loses ten
      - Lock within 30 ms and a slot error within 32 cycles through the holdover. The radio must see the
        lock at the time of the lock event, two messages must be delivered and then exactly ten lost, and
        the follower must be locked at the first of the 11 slots without a steering message
    * - holdover-at-lock
-     - large, 8, 45 ms
+     - large, 8, 32 ms
      - +100 ppm, error 4,015 cycles, so that a coarse step of one sample leaves about 15 cycles. From the
        first leader message after the lock on, loss_count - 2 messages are lost
      - Lock within 300 ms, at least one coarse step, a slot error within 32 cycles through the holdover.
@@ -1531,13 +1531,13 @@ the error is the follower's phase error at the leader's first message.
      - Lock within 300 ms. The loss must meet exactly one message, to the follower, while the follower is
        unlocked with a frequency word other than 0, and the lock must come after it
    * - overlap-lock
-     - large, 8, 20 ms
+     - large, 8, 12 ms
      - Equal crystals, error 15,995 cycles. At half a frame the unlocked follower's message starts on the
        leader's, and the coarse step of four samples leaves -5 cycles
      - Lock within 300 ms, at least one coarse step, no unlock. At least one message must be dropped or
        cut by the other side's message before the lock
    * - overlap-lock-100ppm
-     - large, 8, 35 ms
+     - large, 8, 26 ms
      - As overlap-lock at +100 ppm with an error of 15,975 cycles. The residual of -25 cycles is about the
        error at which the proportional term alone cancels the drift
      - As overlap-lock
@@ -1559,7 +1559,7 @@ the error is the follower's phase error at the leader's first message.
      - Only a conflict on both sides and no lock or mismatch on either. Each side must run as leader and
        then as follower
    * - hop-both
-     - large, 8, 26 ms
+     - large, 8, 20 ms
      - -30 ppm, error -5 cycles. Both sides commit hop 16 at 0.4 of a frame after the leader's slot 30
      - Lock within 8 ms. Both sides must take hop 16
    * - hop-both-coarse (``bil-full``)
@@ -1595,7 +1595,7 @@ the error is the follower's phase error at the leader's first message.
        fine steering
      - As reset-follower, with the slot error not compared for 20 ms from the reset
    * - sleep-one-side
-     - large, 8, 36 ms
+     - large, 8, 28 ms
      - +50 ppm, error 5 cycles, sleep after 160 quiet samples. The follower's scene is silent from 8 to 30
        ms
      - Lock within 24 ms. The follower must fall asleep while locked
@@ -2297,21 +2297,20 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
      - Runs in the order of ``SUITE_ORDER``, with their CPU time in s
    * - Over 300 s
      - test-bil-activity-25ppm (564), test-bil-latency-25ppm (541), test-bil-holdover-long-hop32-15ppm
-       (403), test-bil-holdover-100ppm (362), test-bil-reset-leader-near (358), test-bil-holdover-at-lock
-       (350)
+       (403), test-bil-reset-leader-near (358)
    * - 150 to 300 s
-     - test-bil-lock-hop32-10ppm (298), test-bil-hold-offset-20ppm (291), test-bil-sleep-one-side (279),
-       test-bil-reset-follower-near (273), test-bil-overlap-lock-100ppm (272), test-bil-lock-hop4 (240),
-       test-bil-bit-errors (222), test-bil-holdover (217), dr8-sleep-gates-open (208), test-bil-hop-both
-       (208), test-bil-hop-one-side (208), e2e-small-gates-open (205), aco-sleep (195),
-       test-bil-hop-both-coarse-10ppm (192), rand-small-2 (176), e2e-small (170), rand-small-4 (166),
-       rand-small-5 (165), test-bil-hold-offset0 (160), small-hop32 (151)
+     - test-bil-lock-hop32-10ppm (298), test-bil-hold-offset-20ppm (291), test-bil-reset-follower-near
+       (273), test-bil-holdover-100ppm (258), test-bil-holdover-at-lock (243), test-bil-bit-errors (222),
+       dr8-sleep-gates-open (208), test-bil-hop-one-side (208), e2e-small-gates-open (205),
+       test-bil-sleep-one-side (201), aco-sleep (195), test-bil-hop-both-coarse-10ppm (192),
+       test-bil-lock-hop4 (179), rand-small-2 (176), test-bil-overlap-lock-100ppm (173), e2e-small (170),
+       rand-small-4 (166), rand-small-5 (165), test-bil-holdover (162), small-hop32 (151)
    * - 100 to 150 s
-     - rand-small-1 (149), rand-small-3 (149), reset-small (144), dr8-sleep (140),
-       e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit (102)
+     - rand-small-1 (149), rand-small-3 (149), reset-small (144), test-bil-hop-both (143), dr8-sleep (140),
+       e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit (102),
+       test-bil-hold-offset0 (100)
    * - 70 to 100 s
-     - test-bil-role-conflict (99), rand-large-1 (92), aco-tone-gates-open (92), test-bil-overlap-lock (92),
-       dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6 (83), e2e-hop4-gates-open
+     - test-bil-role-conflict (99), rand-large-1 (92), aco-tone-gates-open (92), dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6 (83), e2e-hop4-gates-open
        (79), e2e-hop16 (79), rand-large-2 (78), latency-all-channel (78), aco-response (78), e2e-all-channel
        (77), latency (77), rand-large-5 (75), accuracy (75), test-stim (74), telemetry-gates-open (74), zc
        (73), reset (72), dr5-reset-hop4 (72), dr1-long-phase-hop32 (71)
@@ -2319,7 +2318,7 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
      - aco-activity (70), e2e-hop32 (70), e2e-hop4 (67), dr1-in-phase-hop4 (66), rand-large-4 (66),
        aco-reset (65), aco-enable (63), dr2-drop (61), corner-swap-mid-traversal (58), aco-tone (57),
        dr6-reversed-map (56), test-tree (55), corner-threshold-equal (50), test-map (48), telemetry (48),
-       test-fe (43), aco-delay (42), aco-tables (42)
+       test-bil-overlap-lock (48), test-fe (43), aco-delay (42), aco-tables (42)
    * - 20 to 40 s
      - corner-dwell-flip (40), test-env (35), test-feat (34), test-link (34), stim-kept-interval-small
        (33), stim-backlog (33), aco-small (32), stim-worst-frame-small (32), test-pdm (32), test-sel (29),
@@ -2431,12 +2430,13 @@ at a load average of 9 to 12, and the small binary was not measured.
      - 87
 
 The 20 two-processor tests of ``make test`` took 5,629 s of CPU time together, 2,920 s of it in the eight
-shorter scenes. The whole suite with them has not been timed.
+shorter scenes. With the nine runs shortened as described under Run lengths, the times of the table above
+add up to 4,956 s for the 20 tests. The whole suite with them has not been timed.
 
 Run lengths
 -----------
 
-Two kinds of run were shortened, because the checker showed that they reach their case long before they
+Three kinds of run were shortened, because the checker showed that they reach their case long before they
 end. The program of every other test is unchanged.
 
 stim-backlog reached its case, a step that places a pulse after 13 or more catch-up periods, in every
@@ -2534,12 +2534,98 @@ the data files of all tests together are the same before and after.
      - 1523
      - 1316
 
-The programs of the bilateral tests in ``make test`` end 14 to 76 ms after the start, and the watchdog
-limits of ``dv/tb/bil.mk`` lie 10 to 20 ms beyond them. In an earlier series the two processors of the
+Nine two-processor tests were cut by 4 to 13 ms at their end, after the last event that a check needs.
+That event is the follower's lock and its largest locked slot error, the end of a loss and the first message
+delivered after it, both sides at the new hop, or the follower asleep while locked. Every run whose lock
+bound lies below 300 ms still ends at least 2 ms after that bound. Only the end of the program was moved. The scene is drawn at its former length and cut
+at the new end, because the noise level is scaled to the peak of the whole scene, so the stimulus, the
+programs and ``test.json`` are the same as before up to the new end. Each run passed with ``make JOBS=2
+test-bil-<name>``, three at a time at a load average of about 7, with the same lock time, largest locked
+slot error and case as before and fewer locked follower slots compared. The coverage of the shorter runs was
+not compared with that of the longer ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Length before (ms)
+     - Length after (ms)
+     - Locked slots before
+     - Locked slots after
+     - CPU time before (s)
+     - CPU time after (s)
+   * - holdover-100ppm
+     - 45
+     - 36
+     - 47
+     - 29
+     - 362
+     - 258
+   * - holdover-at-lock
+     - 45
+     - 32
+     - 43
+     - 17
+     - 350
+     - 243
+   * - sleep-one-side
+     - 36
+     - 28
+     - 38
+     - 22
+     - 279
+     - 201
+   * - overlap-lock-100ppm
+     - 35
+     - 26
+     - 35
+     - 17
+     - 272
+     - 173
+   * - lock-hop4
+     - 32
+     - 26
+     - 56
+     - 32
+     - 240
+     - 179
+   * - holdover
+     - 28
+     - 24
+     - 40
+     - 32
+     - 217
+     - 162
+   * - hop-both
+     - 26
+     - 20
+     - 28
+     - 22
+     - 208
+     - 143
+   * - hold-offset0
+     - 22
+     - 14
+     - 30
+     - 14
+     - 160
+     - 100
+   * - overlap-lock
+     - 20
+     - 12
+     - 23
+     - 7
+     - 92
+     - 48
+
+The programs of the bilateral tests in ``make test`` end 12 to 76 ms after the start, and the watchdog
+limits of ``dv/tb/bil.mk`` lie 10 to 27 ms beyond them. In an earlier series the two processors of the
 bench simulated about 26,000 cycles per second together, 1.54 million cycles on each side of lock-hop4 in
 120 s of CPU time and 1.66 million on each side of hop-one-side in 126 s (the Verilator reports of those
 runs). In the runs of section Suite schedule, on the current RTL and at a load average of about 11, lock-hop4
-simulated 2.05 million cycles on each side in 240 s, about 17,000 cycles per second together. The runs of
+simulated 2.05 million cycles on each side in 240 s, about 17,000 cycles per second together. Shortened to
+26 ms, at a load average of about 7, it simulated 1.66 million cycles on each side in 174 s of simulation
+CPU time, about 19,000 cycles per second together. The runs of
 ``make bil-full`` simulate 65 to 300 ms each on a binary without coverage, outside ``make test``.
 
 Limits

@@ -162,41 +162,40 @@ SUITE_ORDER := \
 	test-bil-activity-25ppm \
 	test-bil-latency-25ppm \
 	test-bil-holdover-long-hop32-15ppm \
-	test-bil-holdover-100ppm \
 	test-bil-reset-leader-near \
-	test-bil-holdover-at-lock \
 	test-bil-lock-hop32-10ppm \
 	test-bil-hold-offset-20ppm \
-	test-bil-sleep-one-side \
 	test-bil-reset-follower-near \
-	test-bil-overlap-lock-100ppm \
-	test-bil-lock-hop4 \
+	test-bil-holdover-100ppm \
+	test-bil-holdover-at-lock \
 	test-bil-bit-errors \
-	test-bil-holdover \
 	dr8-sleep-gates-open \
-	test-bil-hop-both \
 	test-bil-hop-one-side \
 	e2e-small-gates-open \
+	test-bil-sleep-one-side \
 	aco-sleep \
 	test-bil-hop-both-coarse-10ppm \
+	test-bil-lock-hop4 \
 	rand-small-2 \
+	test-bil-overlap-lock-100ppm \
 	e2e-small \
 	rand-small-4 \
 	rand-small-5 \
-	test-bil-hold-offset0 \
+	test-bil-holdover \
 	small-hop32 \
 	rand-small-1 \
 	rand-small-3 \
 	reset-small \
+	test-bil-hop-both \
 	dr8-sleep \
 	e2e-all-channel-gates-open \
 	test-ctl \
 	activity \
 	dr7-width-commit \
+	test-bil-hold-offset0 \
 	test-bil-role-conflict \
 	rand-large-1 \
 	aco-tone-gates-open \
-	test-bil-overlap-lock \
 	dr4-hop-change \
 	dr3-stim-disable \
 	rand-large-3 \
@@ -231,6 +230,7 @@ SUITE_ORDER := \
 	corner-threshold-equal \
 	test-map \
 	telemetry \
+	test-bil-overlap-lock \
 	test-fe \
 	aco-delay \
 	aco-tables \

@@ -171,7 +171,7 @@ class BilTest:
     """Two processors, their programs, the scene, the radio settings and test.json."""
 
     def __init__(self, name, build, folder, seed, hop, leader="a", ppm=0.0, offset=0,
-                 end_ms=30.0, loss_count=None, sleep_samples=1592):
+                 end_ms=30.0, loss_count=None, sleep_samples=1592, scene_ms=None):
         self.name = name
         self.build = build
         self.folder = folder
@@ -182,6 +182,7 @@ class BilTest:
         self.roles = {leader: "leader", self.follower: "follower"}
         self.offset = offset
         self.end_ms = end_ms
+        self.scene_ms = end_ms if scene_ms is None else scene_ms
         self.loss_count = loss_count
         self.sleep_samples = sleep_samples
         periods = {self.leader: clock_period(0.0), self.follower: clock_period(ppm)}
@@ -278,10 +279,13 @@ class BilTest:
 
     # scene: one speech mix, the far side a few samples later
     def scene(self):
-        seconds = self.end_ms / 1000.0 + 0.002
+        # The level of the noise is scaled to its peak over the whole scene. A run cut short of its
+        # scene therefore draws the scene at its former length and plays only the beginning of it.
+        seconds = self.scene_ms / 1000.0 + 0.002
         rng = np.random.default_rng(SCENE_SEED)
         mix = gen_top.speech_noise(seconds, 0.3, rng) + gen_top.harmonic(seconds, 180.0, 0.15, rng=rng)
         mix = np.concatenate([gen_top.silence(0.001), mix])
+        mix = mix[:len(gen_top.silence(0.001)) + int((self.end_ms / 1000.0 + 0.002) * RATE)]
         delayed = np.concatenate([np.zeros(INTERAURAL_SAMPLES), mix[:-INTERAURAL_SAMPLES]])
         scenes = {"a": mix, "b": delayed}
         for side, windows in self.silences.items():
@@ -560,25 +564,26 @@ ACTIVITY_BODY, ACTIVITY_SEED = gen_top.TESTS["activity"]
 # reset-leader (with its relock window), the relock window of reset-follower and sleep-one-side. holdover and holdover-100ppm keep a loss
 # count of 16, so that their ten lost messages stay a holdover.
 TESTS = {
-    "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 32.0, 24.0, 0, {}),
+    "bil-lock-hop4": (lambda t: t_lock(t, -7850), "large", 71, 4, "a", 40.0, 0, 26.0, 24.0, 0, {"scene_ms": 32.0}),
     "bil-lock-hop32": (lambda t: t_lock(t, 40100), "large", 72, 32, "a", -40.0, 0, 80.0, 70.0, 0, {}),
     "bil-lock-full-hop4": (lambda t: t_lock(t, -2010), "large", 73, 4, "a", -100.0, 0, 300.0, 295.0, 0, {}),
     "bil-lock-full-hop32": (lambda t: t_lock(t, -2050), "large", 74, 32, "a", -100.0, 0, 300.0, 295.0, 0, {}),
-    "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 22.0, 8.0, 0, {}),
+    "bil-hold-offset0": (lambda t: t_hold(t, 5), "large", 75, 8, "a", 30.0, 0, 14.0, 8.0, 0, {"scene_ms": 22.0}),
     "bil-hold-offset": (lambda t: t_hold(t, -8), "small", 76, 16, "b", -60.0, 45, 76.0, 66.0, 0, {}),
-    "bil-holdover": (t_holdover, "large", 77, 8, "a", 40.0, 0, 28.0, 8.0, 0, {"loss_count": 16}),
-    "bil-holdover-100ppm": (t_holdover_early_loss, "large", 86, 8, "a", 100.0, 0, 45.0, 30.0, 0,
-                            {"loss_count": 16}),
+    "bil-holdover": (t_holdover, "large", 77, 8, "a", 40.0, 0, 24.0, 8.0, 0, {"loss_count": 16, "scene_ms": 28.0}),
+    "bil-holdover-100ppm": (t_holdover_early_loss, "large", 86, 8, "a", 100.0, 0, 36.0, 30.0, 0,
+                            {"loss_count": 16, "scene_ms": 45.0}),
     "bil-bit-errors": (t_bit_errors, "large", 78, 8, "b", -50.0, -20, 30.0, 26.0, 0, {}),
     "bil-hop-one-side": (t_hop_one_side, "large", 79, 8, "a", 30.0, 0, 26.0, 8.0, 0, {"loss_count": 8}),
     "bil-role-conflict": (t_role_conflict, "large", 80, 8, "a", 20.0, 0, 14.0, 0, 0, {}),
-    "bil-hop-both": (lambda t: t_hop_both(t, 16, False), "large", 81, 8, "a", -30.0, 0, 26.0, 8.0, 0, {}),
+    "bil-hop-both": (lambda t: t_hop_both(t, 16, False), "large", 81, 8, "a", -30.0, 0, 20.0, 8.0, 0,
+                     {"scene_ms": 26.0}),
     "bil-hop-both-coarse": (lambda t: t_hop_both(t, 16, True), "large", 82, 8, "a", 30.0, 0, 100.0, 90.0,
                             0, {}),
     "bil-reset-leader": (t_reset_leader, "large", 83, 8, "a", 40.0, 0, 70.0, 12.0, 45.0, {"loss_count": 8}),
     "bil-reset-follower": (t_reset_follower, "large", 84, 8, "b", -40.0, 30, 65.0, 8.0, 45.0, {}),
-    "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 36.0, 24.0, 0,
-                           {"sleep_samples": 160}),
+    "bil-sleep-one-side": (t_sleep_one_side, "large", 85, 8, "a", 50.0, 0, 28.0, 24.0, 0,
+                           {"sleep_samples": 160, "scene_ms": 36.0}),
     # With the settle window the follower at hop 16 and 50 ppm locks only once its integral carries the
     # drift, which takes a few tens of ms from a zero integral. Both workloads therefore start 65 ms after
     # the release, past the 60 ms lock bound, so the whole measured program runs on a locked follower.
@@ -588,14 +593,16 @@ TESTS = {
                      50.0, 0, 4.0, 60.0, 0, {"sleep_samples": 24}),
     # the new tests take the lock target of 300 ms as their bound, and their lengths leave room for the
     # acquisition and the holdover
-    "bil-holdover-at-lock": (t_holdover_at_lock, "large", 87, 8, "a", 100.0, 0, 45.0, 300.0, 0, {}),
+    "bil-holdover-at-lock": (t_holdover_at_lock, "large", 87, 8, "a", 100.0, 0, 32.0, 300.0, 0,
+                             {"scene_ms": 45.0}),
     "bil-holdover-long-hop32": (t_holdover_long, "large", 88, 32, "a", 100.0, 0, 100.0, 300.0, 0, {}),
     "bil-slew-loss-hop32": (lambda t: t_slew_loss(t, 1000, 35), "large", 89, 32, "a", 100.0, 0, 305.0, 300.0,
                             0, {}),
-    "bil-overlap-lock": (lambda t: t_overlap_lock(t, -5), "large", 90, 8, "a", 0.0, 0, 20.0, 300.0, 0, {}),
+    "bil-overlap-lock": (lambda t: t_overlap_lock(t, -5), "large", 90, 8, "a", 0.0, 0, 12.0, 300.0, 0,
+                         {"scene_ms": 20.0}),
     # a residual of -25 cycles is about the error at which the proportional term alone cancels 100 ppm
-    "bil-overlap-lock-100ppm": (lambda t: t_overlap_lock(t, -25), "large", 91, 8, "a", 100.0, 0, 35.0, 300.0,
-                                0, {}),
+    "bil-overlap-lock-100ppm": (lambda t: t_overlap_lock(t, -25), "large", 91, 8, "a", 100.0, 0, 26.0, 300.0,
+                                0, {"scene_ms": 35.0}),
     # Shorter scenes of the cases that wait for a lock at 30 to 100 ppm or after a wide step, which run in
     # make bil-full. At hop 16 and 32 a lock window of 8 cycles lets the proportional term carry 15.6 ppm,
     # so near that drift the lock comes soon after the acquisition, and a holdover from it drifts further
