@@ -2304,16 +2304,17 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
        dr8-sleep-gates-open (208), test-bil-hop-one-side (208), e2e-small-gates-open (205),
        test-bil-sleep-one-side (201), aco-sleep (195), test-bil-hop-both-coarse-10ppm (192),
        test-bil-lock-hop4 (179), rand-small-2 (176), test-bil-overlap-lock-100ppm (173), e2e-small (170),
-       rand-small-4 (166), rand-small-5 (165), test-bil-holdover (162), small-hop32 (151)
+       rand-small-4 (166), rand-small-5 (165), test-bil (164), test-bil-holdover (162), small-hop32 (151)
    * - 100 to 150 s
      - rand-small-1 (149), rand-small-3 (149), reset-small (144), test-bil-hop-both (143), dr8-sleep (140),
-       e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit (102),
-       test-bil-hold-offset0 (100)
+       test-aco (131), e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit
+       (102), test-bil-hold-offset0 (100)
    * - 70 to 100 s
-     - test-bil-role-conflict (99), rand-large-1 (92), aco-tone-gates-open (92), dr4-hop-change (90), dr3-stim-disable (86), rand-large-3 (84), rand-large-6 (83), e2e-hop4-gates-open
-       (79), e2e-hop16 (79), rand-large-2 (78), latency-all-channel (78), aco-response (78), e2e-all-channel
-       (77), latency (77), rand-large-5 (75), accuracy (75), test-stim (74), telemetry-gates-open (74), zc
-       (73), reset (72), dr5-reset-hop4 (72), dr1-long-phase-hop32 (71)
+     - test-bil-role-conflict (99), rand-large-1 (92), aco-tone-gates-open (92), dr4-hop-change (90),
+       dr3-stim-disable (86), rand-large-3 (84), rand-large-6 (83), e2e-hop4-gates-open (79), e2e-hop16
+       (79), rand-large-2 (78), latency-all-channel (78), aco-response (78), e2e-all-channel (77), latency
+       (77), rand-large-5 (75), accuracy (75), test-stim (74), telemetry-gates-open (74), zc (73), reset
+       (72), dr5-reset-hop4 (72), dr1-long-phase-hop32 (71)
    * - 40 to 70 s
      - aco-activity (70), e2e-hop32 (70), e2e-hop4 (67), dr1-in-phase-hop4 (66), rand-large-4 (66),
        aco-reset (65), aco-enable (63), dr2-drop (61), corner-swap-mid-traversal (58), aco-tone (57),
@@ -2324,8 +2325,8 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
        (33), stim-backlog (33), aco-small (32), stim-worst-frame-small (32), test-pdm (32), test-sel (29),
        test-arb (29), test-fft (28)
    * - Below 20 s
-     - stim-clear-ramp (17), irq-fft-overflow (16), stim-worst-frame (15), stim-kept-interval (15),
-       stim-hop-change (14), irq-image-error (7)
+     - test-bil-model (19), test-bil-sweep (19), stim-clear-ramp (17), irq-fft-overflow (16),
+       stim-worst-frame (15), stim-kept-interval (15), stim-hop-change (14), irq-image-error (7)
 
 The times of test-ctl, test-sel and test-stim above were measured before their cases of bilateral
 synchronization were added and have not been measured since. The acoustic output runs were measured
@@ -2333,23 +2334,25 @@ later in the same way, two at a time, at a load average of about 7 to 8, and the
 been measured again with wci_aco in the large build. aco-tone-gates-open was measured last, beside
 aco-tone, which took 56 s in that pair, at a load average of about 5.
 
-test-aco is not in ``SUITE_ORDER`` either. With ``make JOBS=2 test-aco`` it took 131 s of CPU time and
-122 s of wall time, of which the build took about 10 s and the fade_shift scenario, with its fade of 4,096
-samples, about 30 s.
+With ``make JOBS=2 test-aco``, test-aco took 131 s of CPU time and 122 s of wall time, of which the build
+took about 10 s and the fade_shift scenario, with its fade of 4,096 samples, about 30 s. test-bil and
+test-bil-sweep were measured with ``make JOBS=2`` beside three two-processor simulations at a load average
+of about 7, and test-bil-model is given with its earlier time from the table below.
 
-The two-processor tests are listed in ``SUITE_ORDER`` like the other runs. Their CPU times above were
-measured at most three at a time, at a load average that rose from 1 to 16 as layout runs started, each on
-the binary with coverage after it had been built. Listed by CPU time, the longest of them start first, and
-the short ones start among the top-level runs of their length instead of taking every core at the start
-ahead of longer runs, so that only short runs are left for the end of the suite. Their binaries
-(``bil-top-large`` and ``bil-top-small`` in the build folder) are built by the suite make itself when the
-first test of each build starts, not with the top-level binaries, so a failed build fails only the tests of
-the two-processor bench.
+The two-processor tests are listed in ``SUITE_ORDER`` like the other runs. Apart from the nine shortened
+runs (see Run lengths), their CPU times above were measured at most three at a time, at a load average that
+rose from 1 to 16 as layout runs started, each on the binary with coverage after it had been built. Listed
+by CPU time, the longest of them start first, and the short ones start among the top-level runs of their
+length instead of taking every core at the start ahead of longer runs, so that only short runs are left for
+the end of the suite. Their binaries (``bil-top-large`` and ``bil-top-small`` in the build folder) are built
+by the suite make itself when the first test of each build starts, not with the top-level binaries, so a
+failed build fails only the tests of the two-processor bench.
 
 The eight cases of ``make bil-full`` that ``make test`` runs in shorter scenes were measured in the same
 way on the binary without coverage. Each shorter scene is given with the case it replaces in
-``make test``. The times of ``test-bil-model``, ``test-bil`` and the large binary were measured earlier,
-at a load average of 9 to 12, and the small binary was not measured.
+``make test``. The times of ``test-bil-model`` and the large binary were measured earlier, at a load
+average of 9 to 12, those of ``test-bil`` and ``test-bil-sweep`` as described above, and the small binary
+was not measured.
 
 .. list-table::
    :header-rows: 1
@@ -2420,10 +2423,14 @@ at a load average of 9 to 12, and the small binary was not measured.
      - ``make test-bil-model``
      - 19
      - 23
-   * - test-bil, both builds compiled, ten scenarios each (before the three at the reset gains)
+   * - test-bil, both builds compiled, 16 scenarios each
      - ``make JOBS=2 test-bil``
-     - 76
-     - 61
+     - 164
+     - 153
+   * - test-bil-sweep, four cases of the sweep
+     - ``make JOBS=2 test-bil-sweep``
+     - 19
+     - 12
    * - Large binary of the two-processor bench
      - ``make JOBS=2 <folder>/bil-top-large/Vwci_tb_bil``
      - 133
@@ -2534,15 +2541,15 @@ the data files of all tests together are the same before and after.
      - 1523
      - 1316
 
-Nine two-processor tests were cut by 4 to 13 ms at their end, after the last event that a check needs.
-That event is the follower's lock and its largest locked slot error, the end of a loss and the first message
+Nine two-processor tests were cut by 4 to 13 ms at their end, after the last event that a check needs. That
+event is the follower's lock and its largest locked slot error, the end of a loss and the first message
 delivered after it, both sides at the new hop, or the follower asleep while locked. Every run whose lock
-bound lies below 300 ms still ends at least 2 ms after that bound. Only the end of the program was moved. The scene is drawn at its former length and cut
-at the new end, because the noise level is scaled to the peak of the whole scene, so the stimulus, the
-programs and ``test.json`` are the same as before up to the new end. Each run passed with ``make JOBS=2
-test-bil-<name>``, three at a time at a load average of about 7, with the same lock time, largest locked
-slot error and case as before and fewer locked follower slots compared. The coverage of the shorter runs was
-not compared with that of the longer ones.
+bound lies below 300 ms still ends at least 2 ms after that bound. Only the end of the program was moved.
+The scene is drawn at its former length and cut at the new end, because the noise level is scaled to the
+peak of the whole scene, so the stimulus, the programs and ``test.json`` are the same as before up to the
+new end. Each run passed with ``make JOBS=2 test-bil-<name>``, three at a time at a load average of about 7,
+with the same lock time, largest locked slot error and case as before and fewer locked follower slots
+compared. The coverage of the shorter runs was not compared with that of the longer ones.
 
 .. list-table::
    :header-rows: 1

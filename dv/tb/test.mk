@@ -181,6 +181,7 @@ SUITE_ORDER := \
 	e2e-small \
 	rand-small-4 \
 	rand-small-5 \
+	test-bil \
 	test-bil-holdover \
 	small-hop32 \
 	rand-small-1 \
@@ -188,6 +189,7 @@ SUITE_ORDER := \
 	reset-small \
 	test-bil-hop-both \
 	dr8-sleep \
+	test-aco \
 	e2e-all-channel-gates-open \
 	test-ctl \
 	activity \
@@ -247,6 +249,8 @@ SUITE_ORDER := \
 	test-arb \
 	test-fft \
 	stim-clear-take \
+	test-bil-model \
+	test-bil-sweep \
 	stim-clear-ramp \
 	irq-fft-overflow \
 	stim-worst-frame \
