@@ -32,7 +32,8 @@ The rows are kept in ``dv/mutants/mutants.tsv``, one per mutant:
 Running
 =======
 
-``make mutants`` runs every row, six at a time with one compile job each. A row is run as
+``make mutants`` runs every row, as many at a time as the machine has cores (``--jobs $(JOBS)``), with
+one compile job each. A row is run as
 ``make <test> COVERAGE=0`` in its copy, because the coverage of a mutant is never read and the
 instrumentation makes every build and simulation longer (see Cost in Code coverage). Every test named in
 the table is also run once without a mutant in the same way, and a kill only counts where that unmutated
