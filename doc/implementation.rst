@@ -218,9 +218,8 @@ Results
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The synthesis
-figures of the whole block were taken in a copy of the repository at commit 068ff43. Its ``rtl/`` and
-``syn/`` folders differ from the current tree only in ``wci_aco``, whose comparison of the committed
-blocks has since been registered, and in rewrites of ``wci_aco`` and ``wci_fe`` with the same logic.
+figures of the whole block were taken in a copy of the repository at commit a2186c3, whose ``rtl/`` and
+``syn/`` folders equal those of the current tree.
 
 Large build
 -----------
@@ -232,22 +231,22 @@ Large build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 183,355
+     - 184,112
      - ``make synth``
    * - Area, standard cells
-     - 3.13 mm²
+     - 3.15 mm²
      - ``make synth``
    * - Area, SRAM macros (2 x 256x48, 8 x 512x32, 1 x 256x16)
      - 0.81 mm²
      - ``make synth``
    * - Flops
-     - 28,589
+     - 28,590
      - ``make synth``
    * - Clock gates (``sg13g2_lgcp_1``)
      - 667
      - ``make synth``
    * - Worst setup slack, slow corner
-     - +3.412 ns (``pdm_data_i[1]`` to a CIC integrator of ``wci_pdm``)
+     - +3.584 ns (``pdm_data_i[0]`` to a CIC integrator of ``wci_pdm``)
      - ``make synth``
    * - Worst register-to-register slack, slow corner
      - +4.374 ns (FFT buffer SRAM to the butterfly of ``wci_fft``)
@@ -276,10 +275,10 @@ Small build
      - Value
      - Target
    * - Cells (with macros and clock gates)
-     - 167,088
+     - 167,783
      - ``make synth SYN_BUILD=small``
    * - Area, standard cells
-     - 3.18 mm²
+     - 3.17 mm²
      - ``make synth SYN_BUILD=small``
    * - Area, SRAM macros (2 x 256x48)
      - 0.14 mm²
@@ -324,15 +323,15 @@ macros.
    * - ``wci_ctl``
      - 3,133
      - 2,806
-     - 225,279
+     - 226,245
    * - ``wci_pdm``
      - 2,613
      - 1,564
-     - 265,235
+     - 270,441
    * - ``wci_fe``
      - 830
      - 0
-     - 151,570
+     - 154,401
    * - ``wci_fft``
      - 3,117
      - 2,560
@@ -340,31 +339,31 @@ macros.
    * - ``wci_env``
      - 3,464
      - 1,950
-     - 372,825
+     - 378,213
    * - ``wci_feat``
      - 952
      - 0
-     - 201,766
+     - 202,173
    * - ``wci_tree``
      - 1,119
      - 0
-     - 795,962
+     - 795,453
    * - ``wci_arb``
      - 165
      - 0
-     - 26,761
+     - 26,171
    * - ``wci_sel``
      - 1,809
      - 720
-     - 192,030
+     - 193,073
    * - ``wci_map``
      - 5,782
      - 5,276
-     - 428,122
+     - 428,182
    * - ``wci_stim``
      - 2,650
      - 0
-     - 447,078
+     - 444,982
    * - ``wci_link``
      - 742
      - 0
@@ -372,11 +371,11 @@ macros.
    * - ``wci_bil``
      - 295
      - 0
-     - 60,123
+     - 59,805
    * - ``wci_aco``
-     - 1,915
+     - 1,916
      - 1,204
-     - 253,539
+     - 257,194
 
 Units alone
 -----------
@@ -390,9 +389,11 @@ from ``syn/report.tcl`` run on the synthesis step of their layouts, which is the
 of ``wci_bil`` was taken at df38669 on the current RTL, and ``make synth SYN_TOP=wci_bil`` wrote the same
 ``1_2_yosys.v`` in both builds. The rows of ``wci_ctl``, ``wci_sel`` and ``wci_stim`` were taken before
 the timebase corrections, the zero-crossing stamps and the coarse step were added, and have not been
-renewed. The layouts of ``wci_ctl`` at 71efc4f did not run ``syn/report.tcl`` on their synthesis step,
-whose ``synth_stat.txt`` gives 7,430 cells in the large build and 7,411 cells in the small build, each
-with 2,281 flops.
+renewed, and the row of ``wci_fe`` was taken before the unit gained its acoustic sample. The layouts of
+``wci_ctl`` at 71efc4f did not run ``syn/report.tcl`` on their synthesis step, whose ``synth_stat.txt``
+gives 7,430 cells in the large build and 7,411 cells in the small build, each with 2,281 flops. Nor did
+the layouts of ``wci_fe`` at a2186c3, whose ``synth_stat.txt`` gives 12,113 cells and 830 flops in the
+large build and 8,095 cells and 506 flops in the small build.
 
 The effective period of ``wci_stim`` is registered, because the path from ``strategy_i`` through the
 period select and the catch-up compare of every channel had only 0.154 ns of setup slack after global
@@ -520,21 +521,16 @@ Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=smal
 build) and checked with ``make pnr-report``. Every layout in the tables below uses ``syn/make_tracks.tcl``.
 They were made three at a time with two to four threads each, in several copies of the repository:
 
-* The layouts of ``wci_ctl`` of both builds and of the large-build ``wci_fe`` ran side by side with
-  ``make pnr-<build>-<unit> NUM_CORES=2`` in one copy checked out at a5fcebd, which has the registers of
-  the acoustic output in ``wci_ctl`` and the acoustic sample in ``wci_fe``. Since then the ``rtl/``
-  folders of these units and of the library modules they use have changed only in ``wci_fe``, which now
-  saturates both of its sums with one function of the same logic, and the package has only gained the
-  state type of wci_aco. The layouts of ``wci_ctl`` therefore stand for the current RTL. ``wci_fe`` has
-  not been laid out again.
+* The layouts of ``wci_aco`` and of ``wci_fe`` of both builds ran side by side with ``make
+  pnr-<build>-<unit> NUM_CORES=2`` in one copy checked out at a2186c3, whose ``rtl/`` and ``syn/``
+  folders equal those of the current tree.
+* The layouts of ``wci_ctl`` of both builds ran side by side with ``make pnr-<build>-<unit>
+  NUM_CORES=2`` in one copy checked out at a5fcebd, which has the registers of the acoustic output in
+  ``wci_ctl``. Since then the ``rtl/`` folders of the unit and of the library modules it uses have not
+  changed, and the package has only gained the state type of wci_aco, so these layouts stand for the
+  current RTL.
 * The layout of ``wci_bil`` ran with ``make pnr-large-bil NUM_CORES=2`` in a copy at b663a56, whose
   ``rtl/bil`` folder equals the current one.
-* The layouts of ``wci_aco`` and of the small-build ``wci_fe`` ran with ``make pnr-<build>-<unit>`` (four
-  and two threads) in a copy at 068ff43, beside both syntheses of the whole block. Since then the
-  comparison of the committed blocks with the applied copies in ``wci_aco`` has been registered, and
-  the crossover steps and rounding of ``wci_aco`` and the saturation of ``wci_fe`` have been rewritten
-  with the same logic. Neither unit has been laid out again, so these two layouts do not stand for the
-  current RTL.
 * The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
   copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
   and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders
@@ -546,12 +542,12 @@ They were made three at a time with two to four threads each, in several copies 
 * The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose ``rtl/``
   folder differs from the release only in the files of ``wci_stim`` (``rtl/stim``, its types in the
   package and its entries in ``rtl/wci_common.f``), which these units do not instantiate.
-* The small-build ``wci_pdm``, ``wci_fe`` and ``wci_feat`` ran in copies whose ``rtl/`` folder differs
-  from the release only in the register of the effective period in ``wci_stim``.
+* The small-build ``wci_pdm`` and ``wci_feat`` ran in copies whose ``rtl/`` folder differs from the
+  release only in the register of the effective period in ``wci_stim``.
 * The small-build ``wci_env`` and ``wci_arb`` of both builds ran in a copy whose ``rtl/`` and ``syn/``
   folders equal those of the release.
-* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm``, ``wci_link`` and
-  ``wci_fe`` and the small-build ``wci_link`` ran in a copy whose ``rtl/`` and ``syn/`` folders equal
+* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm`` and
+  ``wci_link`` and the small-build ``wci_link`` ran in a copy whose ``rtl/`` and ``syn/`` folders equal
   those of the release, and whose ``Makefile`` differs from it only in the targets of ``make test`` and
   ``make mutants``.
 
@@ -606,10 +602,10 @@ Large build
      - +0.329 / +0.183
      - pass
    * - ``wci_fe``
-     - 11,910
-     - 480,415
-     - +1.254 / +5.565
-     - +0.467 / +0.192
+     - 12,086
+     - 485,579
+     - +0.811 / +5.784
+     - +0.465 / +0.188
      - pass
    * - ``wci_sel``
      - 12,749
@@ -654,10 +650,10 @@ Large build
      - +0.370 / +0.149
      - pass
    * - ``wci_aco`` (one SRAM macro)
-     - 16,855
-     - 789,512
-     - +0.011 / +3.603
-     - +0.462 / +0.191
+     - 16,459
+     - 783,597
+     - +3.162 / +4.853
+     - +0.468 / +0.193
      - pass
 
 Small build
@@ -697,10 +693,10 @@ Small build
      - +0.399 / +0.172
      - pass
    * - ``wci_fe``
-     - 7,949
-     - 324,490
-     - +1.017 / +5.745
-     - +0.361 / +0.162
+     - 7,977
+     - 324,826
+     - +1.716 / +5.758
+     - +0.407 / +0.185
      - pass
    * - ``wci_sel``
      - 11,867
@@ -764,13 +760,17 @@ CI run, the gate-level runs and other simulations beside it (a load average of 1
 so its elapsed times are long. It converged in one pass (5,009, 1,849, 1,727, 58, 2, 2, 0), with 63
 minutes of detailed routing and 69 minutes for the whole flow. Both ran with two threads.
 
+The layouts of ``wci_aco`` and of both ``wci_fe`` at a2186c3 ran side by side with two threads each,
+beside both syntheses of the whole block and then the gate-level runs. The whole flow of ``wci_aco`` took
+91 minutes, 79 of them in detailed routing, and those of ``wci_fe`` took 37 minutes in the large build
+and 24 minutes in the small build.
+
 In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
-slack is 0 at both corners. The least setup slack of the layout of ``wci_aco``, +0.011 ns at the slow corner, is on
-the path from the committed coefficients at ``section_i`` through the comparison with the applied copy
-to ``status_o.settled``, which ran from an input to an output in that layout. The comparison has since
-been registered in the commit cycle, so the path now ends at a flop, and the unit has not been laid out
-again. The routed setup slack of ``wci_tree`` at the slow corner is +0.317 ns. It had
-+0.03 ns after global routing in an earlier run with the platform's tracks.
+slack is 0 at both corners. The least setup slack of the layout of ``wci_aco``, +3.162 ns at the slow
+corner, is on the path from the PDM tick strobe in ``tick_i`` through the unit to ``busy_o``, a
+combinational path that keeps 40 % of the period when the unit is laid out alone (Constraints). The routed
+setup slack of ``wci_tree`` at the slow corner is +0.317 ns, the least of all layouts. It had +0.03 ns
+after global routing in an earlier run with the platform's tracks.
 
 The effective period of ``wci_stim`` was registered after a layout of the large-build unit had only
 +0.154 ns of setup slack after global routing, on the path from ``strategy_i`` through the period select
@@ -826,8 +826,9 @@ minutes with four threads, beside the small-build ``wci_map`` and later two layo
 and a test run, and its whole flow 101 minutes. The large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
 ``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` were first laid out with the
 platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release. The
-large-build ``wci_sel`` was then made a third time at b124603, and the large-build ``wci_ctl`` a third
-time at 438290c and a fourth time at 71efc4f.
+large-build ``wci_sel`` was then made a third time at b124603, the large-build ``wci_ctl`` a third
+time at 438290c and a fourth time at 71efc4f, and the large-build ``wci_fe`` again at a5fcebd and at
+a2186c3.
 
 Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
 units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
@@ -1171,11 +1172,13 @@ netlist and the reset check are placed in ``gl-<build>`` below ``BUILD_DIR`` and
      - e2e-hop16 on the netlist, port trace equal to the RTL run in every cycle
    * - ``make gl-test GL_BUILD=small``
      - e2e-small on the netlist, port trace equal to the RTL run in every cycle
+   * - ``make gl-test GL_BUILD=large GL_TEST=aco-tone``
+     - aco-tone on the netlist, port trace with the receiver pins equal to the RTL run in every cycle
    * - ``make gl-test GL_BUILD=large GL_TEST=telemetry``, ``make gl-test GL_BUILD=small GL_TEST=telemetry``
      - telemetry on the netlist, port trace equal to the RTL run in every cycle, and every electrode fault
        of the RTL run replayed
    * - ``make gl-reset GL_BUILD=large``, ``make gl-reset GL_BUILD=small``
-     - netlist started from X in Icarus, every control output known after reset
+     - netlist started from X in Icarus, every control output known after reset, receiver pins low
 
 Top-level test on the netlist
 -----------------------------
@@ -1203,9 +1206,9 @@ without an implant, APB or assertion error, and ``dv/model/compare_trace.py`` mu
 traces equal in every cycle. The model comparison of ``check_top.py`` needs the monitor log, so it is not
 run on the netlist.
 
-e2e-hop16 and e2e-small set no electrode fault. In telemetry (Top-level verification, section Tests)
-electrode 5 answers as open and electrode 9 as shorted until both are given a normal impedance, and the
-test uses none of the commands above. It belongs to the large build in ``make test``. The program that
+e2e-hop16, e2e-small and aco-tone set no electrode fault. In telemetry (Top-level verification, section
+Tests) electrode 5 answers as open and electrode 9 as shorted until both are given a normal impedance,
+and the test uses none of the commands above. It belongs to the large build in ``make test``. The program that
 ``gen_top.py`` writes for the small build is not in the suite, so its RTL reference run was checked by
 hand with ``check_top.py``, on the RTL before bilateral synchronization. That check was not repeated on
 the RTL reference of the run at df38669.
@@ -1228,11 +1231,13 @@ electrode from the first change on, and the implant model rejected the records t
 replayed bits reach its check. Building the gate-level testbench takes 15 to 20 minutes and each run 2
 to 5 minutes on a loaded machine.
 
-The netlists of ``make synth`` at df38669, whose ``rtl/`` folder equals that of the current tree, were
-checked with e2e-hop16 in the large build, e2e-small in the small build and telemetry in both, and every
-run passed with the figures of the table. Both telemetry runs replayed the three fault changes of their
-RTL runs, two of them with a fault set. The reset check below was repeated on the same netlists in both
-builds, with the same results.
+The netlists of ``make synth`` at a2186c3, whose ``rtl/`` and ``syn/`` folders equal those of the
+current tree, were checked with e2e-hop16 and aco-tone in the large build and e2e-small in the small
+build, and every run passed with the figures of the table. The port trace of aco-tone includes
+``rcv_data_o`` and ``rcv_en_o``. The telemetry runs were last made on the netlists of ``make synth`` at
+df38669, before the acoustic output was added, and passed in both builds. Both replayed the three fault
+changes of their RTL runs, two of them with a fault set. The reset check below was repeated on the
+netlists at a2186c3 in both builds, with the same results.
 
 .. list-table::
    :header-rows: 1
@@ -1244,9 +1249,14 @@ builds, with the same results.
      - Result
    * - large
      - e2e-hop16
-     - 4,745,352
+     - 4,745,354
      - 73 (543)
-     - pass, traces equal over 241,125 lines
+     - pass, traces equal over 241,128 lines
+   * - large
+     - aco-tone
+     - 2,697,636
+     - 41 (163)
+     - pass, traces equal over 170,070 lines
    * - small
      - e2e-small
      - 4,737,808
@@ -1256,12 +1266,12 @@ builds, with the same results.
      - telemetry
      - 2,857,536
      - 88 (688)
-     - pass, traces equal over 153,380 lines, 3 fault changes replayed
+     - pass at df38669, traces equal over 153,380 lines, 3 fault changes replayed
    * - small
      - telemetry
      - 2,849,976
      - 87 (542)
-     - pass, traces equal over 148,730 lines, 3 fault changes replayed
+     - pass at df38669, traces equal over 148,730 lines, 3 fault changes replayed
 
 Reset check
 -----------
@@ -1272,14 +1282,17 @@ starts as X. ``rst_ni`` is held low for 8 cycles with every input at 0. An APB r
 first cycle after the synchronizer releases, followed by reads of BUILD and STATUS. Each must return the
 reset value of the register map without PSLVERR within 16 cycles. From the second read on, for 16,000
 cycles, ``pready_o``, ``pslverr_o``, ``irq_o``, ``link_active_o``, ``link_data_o``, ``pdm_clk_o``,
-``tdm_bclk_o``, ``tdm_fsync_o`` and every ``status_*`` output are checked at every falling edge, and the
-test fails on any X or Z.
+``tdm_bclk_o``, ``tdm_fsync_o``, every ``status_*`` output, ``rcv_data_o`` and ``rcv_en_o`` are checked at
+every falling edge, and the test fails on any X or Z. The acoustic output stays off in its reset
+configuration, so both receiver pins must also be low while ``rst_ni`` is low and from the second read
+on.
 
 The window of 16,000 cycles holds the first four microphone sample periods, so the first samples, wake
 decisions and the sleep state that follows them are checked as well. The half-band and pre-emphasis lines
 and the beamformer's previous samples are reset, so no unknown value reaches them from the decimators.
 
-Both builds pass on the netlists of ``make synth`` at df38669. Every read completed with no wait state.
+Both builds pass on the netlists of ``make synth`` at a2186c3, each in a run of 16,017 cycles. Every
+read completed with no wait state.
 
 .. list-table::
    :header-rows: 1
@@ -1311,6 +1324,6 @@ The following steps were not run:
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
   use the synthesized netlist with zero-delay cell models.
 * KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.
-* ``syn/report.tcl`` on the synthesis step of the layouts of ``wci_ctl``, ``wci_sel`` and ``wci_stim``
-  on the current RTL, and ``make synth SYN_TOP=wci_<unit>`` for these units. Their rows under Units alone
-  are older than the RTL (Units alone).
+* ``syn/report.tcl`` on the synthesis step of the layouts of ``wci_ctl``, ``wci_sel``, ``wci_stim`` and
+  ``wci_fe`` on the current RTL, and ``make synth SYN_TOP=wci_<unit>`` for these units. Their rows under
+  Units alone are older than the RTL (Units alone).

@@ -91,9 +91,9 @@ bilateral synchronization and the eight two-processor cases that wait for a lock
 by default `/opt/orfs/flow`) and the IHP SG13G2 PDK with its SRAM library (`PDK_ROOT`, by default
 `/opt/pdk`). `make gl-reset` also needs Icarus Verilog.
 
-The block has about 164,000 cells, past the 40,000 cells up to which a block is laid out whole, so it is
-laid out unit by unit from one `syn/config.mk` and `syn/constraint.sdc`. The paths between units are
-timed by `make synth` of the whole block.
+The block has about 184,000 cells in the large build and 168,000 in the small build, past the 40,000
+cells up to which a block is laid out whole, so it is laid out unit by unit from one `syn/config.mk` and
+`syn/constraint.sdc`. The paths between units are timed by `make synth` of the whole block.
 
 ## Status
 
@@ -126,12 +126,12 @@ corruption of data, or a hang.
 | Delay from the wci_fe handover to the first modulator bit it affects | exactly D sample periods plus the stated 274 cycles | 274, 4,274 and 1,020,274 cycles for D = 0, 1 and 255, with D changed in mid-stream | `test-top-aco-delay` |
 | Acoustic output samples after an enable, a disable and a setting change, in the decimated receiver output | no step above the fade's own step, nothing from unwritten RAM or power-up values | met after enables with D = 200 and 255 from random initial state, a re-enable after old audio, a reset in mid-output, a table swap and a coefficient commit under a tone. `rcv_en_o` rose exactly one sample period before the first audible sample | `test-top-aco-enable`, `test-top-aco-reset`, `test-top-aco-tone`, `test-aco` |
 | Record timing of wci_stim, from the take to the first record and to the terminator, and from a kept record's presence bit to the next kept record | within the bounds of the interface specification (large 145, 464 and 329 cycles, small 85, 245 and 170), which lie inside the 990 and 1,279 cycles that wci_link allows | large: first record 138 and terminator 394 cycles after the take in the worst frame, first record 65 cycles after the take after a hop change from 4 to 32 with every channel carried, and 256 cycles from a presence bit to the terminator in a frame whose later records are all skipped. Small: first record 81 and terminator 209 cycles after the take in the worst frame, and 131 cycles from a presence bit to the terminator in the first frame after a change of interphase gap and period, whose later records are all skipped | `test-top-stim-worst-frame`, `test-top-stim-worst-frame-small`, `test-top-stim-hop-change`, `test-top-stim-kept-interval`, `test-top-stim-kept-interval-small` |
-| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.41 ns large, +3.85 ns small | `synth` |
-| Cells, flops and area, large build | | 183,355 cells, 28,589 flops (1,915 in wci_aco), 667 clock gates, 3.94 mm2 with the 11 SRAM macros | `synth` |
-| Cells and flops, small build | | 167,088 cells, 34,079 flops (tree images in flops), 1,062 clock gates, 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 14 units, with the least setup slack +0.011 ns (wci_aco, slow corner, on the path from its committed coefficients to its SETTLED status, which ran from input to output in that layout, made before the comparison was registered) and the least hold slack +0.149 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.017 ns (wci_fe) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_ctl (large 14,319 instances, +2.846 and +0.183 ns, small 13,999 instances, +1.315 and +0.161 ns) are on the current RTL, those of wci_fe (large 11,910 instances, +1.254 and +0.192 ns, small 7,949 instances, +1.017 and +0.162 ns) on the RTL before its two saturations became one function of the same logic, that of wci_aco (16,855 instances with its SRAM macro, setup +0.011 ns, hold +0.191 ns) on the RTL before its comparison of the committed blocks was registered, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
-| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the RTL at 068ff43, before the last changes to wci_aco and wci_fe: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
-| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the RTL at 068ff43, the receiver pins low in and after reset, over 16,017 cycles after release | `gl-reset`, `gl-reset GL_BUILD=small` |
+| Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.58 ns large, +3.85 ns small | `synth` |
+| Cells, flops and area, large build | | 184,112 cells, 28,590 flops (1,916 in wci_aco), 667 clock gates, 3.95 mm2 with the 11 SRAM macros | `synth` |
+| Cells and flops, small build | | 167,783 cells, 34,079 flops (tree images in flops), 1,062 clock gates, 2 SRAM macros | `synth SYN_BUILD=small` |
+| Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 14 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.149 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.315 ns (wci_ctl) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_aco (16,459 instances with its SRAM macro, setup +3.162 ns, hold +0.193 ns), of wci_fe (large 12,086 instances, +0.811 and +0.188 ns, small 7,977 instances, +1.716 and +0.185 ns) and of wci_ctl (large 14,319 instances, +2.846 and +0.183 ns, small 13,999 instances, +1.315 and +0.161 ns) are on the current RTL, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the current RTL: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
+| Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, in runs of 16,017 cycles | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %) | `coverage` |
 | Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in a whole `make mutants` on the final tree (569 s with eight jobs) | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) and on the large build (wci_aco_fade: fade gain, fill before fade-in, receiver enable, load and clear) | proved | 7 of 7 proved by k-induction | `formal` |
@@ -157,7 +157,6 @@ corruption of data, or a hang.
 | Gain table entry 31 of the acoustic output is never used, and entry 30 only as the upper entry of the interpolation | The envelope of a 16-bit word stays below 2^23, so the table index is at most 29 (Washoe-CI interface specification, section Gain, ceiling and fade) |
 | The fade check of the acoustic tests allows 8 LSB of receiver noise in the decimated output | After a burst the idle modulator gives small tones of about 2 LSB (about -84 dB of full scale) near 3.2 and 6.6 kHz. The modulator input itself is compared bit for bit with the model at every tick |
 | The acoustic delay is measured against a model run with the onset word set to zero, not from the pins alone | The first bit that flips on `rcv_data_o` comes up to 20 ticks after the first tick that the onset affects, so the pins alone cannot time it exactly |
-| The layout of wci_aco was made before its comparison of the committed blocks was registered | That layout has its least setup slack, +0.011 ns, on the path from `section_i` through the comparison with the applied copies to `status_o`. The comparison now ends at a flop that a commit loads, so SETTLED comes from flops only, but the unit has not been laid out again |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
 | No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Washoe-CI interface specification, section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
