@@ -2278,8 +2278,9 @@ with one job per core starts every top-level simulation and every unit test in t
 ``SUITE_ORDER`` in ``dv/tb/test.mk``, and checks each top-level test as soon as its own simulations have
 ended. A check takes about 2 s of CPU time, so the suite ends shortly after its last simulation. Every
 test writes its status and log to ``results``, and the summary lists each test with PASS or FAIL, marking
-those in ``dv/known_failures.txt`` as known issues. In a clean-clone ``.ci/run`` on an idle 8-core
-machine, ``make test`` took 11 minutes 44 seconds of the 1,189 s of the whole run.
+those in ``dv/known_failures.txt`` as known issues. In the clean-clone ``.ci/run`` at cd312f9, on the
+8-core machine with one or two solver processes of other work beside it, ``make test`` took about 35
+minutes of the 2,832 s of the whole run, and ``make mutants`` 451 s.
 
 ``SUITE_ORDER`` lists the runs longest first, so that no long run starts late, from the CPU times below.
 A run missing from the list, such as a test just added to ``TOP_LIST``, starts ahead of it. Each time is

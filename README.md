@@ -103,14 +103,15 @@ test passes, and every unit of both builds has a passing layout. The latency and
 and on a locked follower. The specification bounds the record timing of wci_stim over its legal
 settings, and the top-level tests measure the worst cases against those bounds.
 
-The known issues below are limits of the tests, of the measurements and of the sign-off runs. None of them is a missing feature, a loss or
-corruption of data, or a hang.
+The known issues below are limits of the tests, of the measurements and of the sign-off runs, and one possible
+difference between the synthesized netlist and the RTL of wci_env that was found by reading the RTL and has not been
+checked. None of them is a missing feature or a hang, and no test has shown a loss or corruption of data.
 
 ## Measured results
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 100 tests (14 unit tests, 57 top-level tests, 6 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings). 99 of 99 passed in the last `.ci/run` on a clean clone, before the gates-open comparison of aco-tone was added, which passed in a run of its own | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 100 of 100 passed in the last `.ci/run` on a clean clone, at cd312f9 (14 unit tests, 57 top-level tests, 6 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles at +50 ppm and 3,826 cycles at -25 ppm | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency-25ppm`, `bil-full` (`test-bil-latency`) |
@@ -132,8 +133,8 @@ corruption of data, or a hang.
 | Layout, every net routed, no router DRC violation, no negative setup or hold slack at either corner | every unit of both builds | every unit of both builds passes, each with the project's routing tracks (`syn/make_tracks.tcl`). Large build: all 14 units, with the least setup slack +0.317 ns (wci_tree, slow corner) and the least hold slack +0.149 ns (wci_bil, fast corner). Small build: the 11 units of its own, with the least setup slack +1.315 ns (wci_ctl) and the least hold slack +0.152 ns (wci_link), wci_tree the largest at 54,332 instances with its images in flops. wci_fft and wci_bil are the layouts of the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The layouts of wci_aco (16,459 instances with its SRAM macro, setup +3.162 ns, hold +0.193 ns), of wci_fe (large 12,086 instances, +0.811 and +0.188 ns, small 7,977 instances, +1.716 and +0.185 ns) and of wci_ctl (large 14,319 instances, +2.846 and +0.183 ns, small 13,999 instances, +1.315 and +0.161 ns) are on the current RTL, those of wci_stim and wci_sel on the RTL with bilateral synchronization, which has not changed in these two units since, and wci_link is unchanged since release 1.0 (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the current RTL: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, in runs of 16,017 cycles | `gl-reset`, `gl-reset GL_BUILD=small` |
-| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.9 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %) | `coverage` |
-| Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in a whole `make mutants` on the final tree (569 s with eight jobs) | `mutants` |
+| Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.7 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %), in the last `.ci/run` on a clean clone | `coverage` |
+| Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in the `make mutants` of the last `.ci/run` on a clean clone (451 s with eight jobs, each test built without coverage instrumentation) | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) and on the large build (wci_aco_fade: fade gain, fill before fade-in, receiver enable, load and clear) | proved | 7 of 7 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
@@ -146,12 +147,14 @@ corruption of data, or a hang.
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | missed: 4,615 s (77 minutes) on 7605fa3, beside a layout, both syntheses, the gate-level runs and the 0.5 s activity runs at a load average of about 10 on the 8 cores. lint, elab, all 99 tests, coverage and formal passed. mutants failed on m59, whose line had gone. After m59 left the table and m69 was drawn, `make mutants` passed on the final tree in 569 s. No whole `.ci/run` was made on the final tree | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | missed: 2,832 s (47 minutes) at cd312f9, all steps passed, on the 8-core machine with one or two solver processes of other work beside it for most of the run. `make test` took about 35 minutes of it, `make mutants` 10.5 minutes and lint, elab, coverage and formal together about 1.5 minutes. Two attempts were made: the eight two-processor cases that wait for a lock at 30 to 100 ppm moved to `make bil-full` with shorter scenes of their own in `make test`, and then nine more two-processor tests were ended soon after their last checked event and the mutant tests were built without coverage instrumentation. The runs of `make test` still add up to about 10,500 s of CPU time (Top-level verification, section Suite schedule), and the longest of them take 9 to 10 minutes | `.ci/run` |
 
 ## Known issues
 
 | Issue | Reason |
 |---|---|
+| The CI run takes about 47 minutes, not half an hour | The runs of `make test` add up to about 10,500 s of CPU time and `make mutants` to about 10 minutes on the 8 cores. The slowest two-processor cases already run in `make bil-full`, and the shorter scenes in `make test` check the same rules |
+| wci_env narrows two signed products with a part-select inside a size cast (`PowerW'(re_square[PowerW-2:0])` and `ENV_ACC_W'(weighted[WeightedW-2:0])`) | The synthesis frontend was seen to sign-extend such a cast of a part-select of a signed signal, although a part-select is unsigned. A power term would then be wrong in the netlist only when the selected top bit is set, which for the squares needs a real or imaginary part of exactly -2^19. Whether either bit can be set was not checked. The gate-level runs of e2e-hop16 and e2e-small give traces equal to the RTL |
 | Mutants m32, m33 and m62 survive | All three are equivalent (proved by `dv/mutants/m32.eqy`, `dv/mutants/m33.eqy` and `dv/mutants/m62.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | The overload rule of the acoustic modulator is never reached in simulation, and its cover point is excluded from the coverage target | The modulator input is limited to the stable range, where the unit and top-level tests reach at most 0.62 and 0.44 of the two integrator bounds and no legal input reaches them. The clear of both integrators is checked only by the assertion `overload_clears_a` and by the unit test's own modulator rule on the observed modulator input, and OVERLOAD and interrupt 11 only as staying zero |
 | Gain table entry 31 of the acoustic output is never used, and entry 30 only as the upper entry of the interpolation | The envelope of a 16-bit word stays below 2^23, so the table index is at most 29 (Washoe-CI interface specification, section Gain, ceiling and fade) |
