@@ -38,21 +38,29 @@ if {[current_design] eq "wci_top"} {
   constrain_inputs $apb_inputs [expr {0.4 * $clk_period}] 0.2
   constrain_outputs $apb_outputs [expr {0.4 * $clk_period}] -0.2
 
-  # microphone, accessory, link, radio and status pins change at most once per link bit or PDM edge,
-  # and inputs are sampled tens of cycles after they settle. Half a period is given to the pad side
-  # so that the core paths stay single-cycle.
+  # microphone, accessory, link, radio, receiver and status pins change at most once per link bit or
+  # PDM edge, and inputs are sampled tens of cycles after they settle. Half a period is given to the
+  # pad side so that the core paths stay single-cycle.
   set slow_inputs [port_list {pdm_data_i* tdm_data_i}]
   set slow_outputs [port_list {pdm_clk_o tdm_bclk_o tdm_fsync_o link_data_o link_active_o bin_tx_o \
-    bin_active_o irq_o status_asleep_o status_stimulating_o status_lockout_o status_strategy_o*}]
+    bin_active_o rcv_data_o rcv_en_o irq_o status_asleep_o status_stimulating_o status_lockout_o \
+    status_strategy_o*}]
   constrain_inputs $slow_inputs [expr {0.5 * $clk_period}] 0.0
   constrain_outputs $slow_outputs [expr {0.5 * $clk_period}] 0.0
+
+  # reset assertion is asynchronous and release is retimed by the reset synchronizer, so the raw
+  # pin has no timed path. The synchronized reset is timed inside every unit.
+  constrain_inputs $reset_ports 0.0 0.0
+  set_false_path -from $reset_ports
 } else {
   # unit outputs come almost all from flops and unit inputs from flops of a neighbour, and the top
   # adds only wiring. A unit alone gives 30 % of the period to the far side of each port, which
-  # leaves 40 % for a combinational path through the unit (busy_o from a tick strobe).
+  # leaves 40 % for a combinational path through the unit (busy_o from a tick strobe). The rst_ni of
+  # a unit is the output of the reset synchronizer, released on a clock edge, so it is timed like
+  # the other inputs, its recovery and removal checks included.
   set unit_inputs {}
   foreach port [all_inputs] {
-    if {[get_name $port] ni {clk_i rst_ni bt_strobe_i bt_data_i bin_strobe_i bin_data_i}} {
+    if {[get_name $port] ni {clk_i bt_strobe_i bt_data_i bin_strobe_i bin_data_i}} {
       lappend unit_inputs $port
     }
   }
@@ -67,8 +75,3 @@ if {[llength $async_inputs] > 0} {
   set_max_delay 5.0 -from $async_inputs
   set_false_path -hold -from $async_inputs
 }
-
-# reset assertion is asynchronous and release is retimed by the reset synchronizer in the top,
-# so the reset port has no timed path.
-constrain_inputs $reset_ports 0.0 0.0
-set_false_path -from $reset_ports
