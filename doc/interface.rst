@@ -269,7 +269,9 @@ dropped frame sends nothing in its slot, increments the drop count and is discar
 stimulation frame with no records is valid and is sent while stimulation is disabled, during a checker
 lockout and during the hold-off after reset. The hold-off keeps every stimulation frame empty until its
 epoch lies at least 8,700 ticks after reset release, because the implant may still execute up to two frame
-periods of pulses that it received before the reset.
+periods of pulses that it received before the reset. Every pulse rule holds across a reset except the
+minimum gap. The hold-off leaves at least 232 ticks from the end of every pulse sent before the reset to
+the first pulse after it.
 
 While the path is asleep, every keepalive-interval-th slot carries a keepalive frame. Every transmitted
 frame takes the next sequence number, modulo 256, starting from zero after reset.

@@ -195,7 +195,9 @@ frames). Every channel c is then updated in this order:
 
 prev_start and prev_end are reduced by E. A previous pulse whose end lies more
 than 4,096 ticks before the epoch no longer constrains anything, and the unit
-is free to forget it. There is no previous pulse after reset.
+is free to forget it. After reset the scheduler has no previous pulse. Only
+the hold-off separates its first pulse from the pulses sent before the reset
+(Forward link, section Frames, drops and keepalives).
 
 The period of a selected channel in this frame is T_c = 16P for a channel with
 zc_valid = 1, and T otherwise. So a zero-crossing channel has at most one
