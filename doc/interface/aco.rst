@@ -364,9 +364,9 @@ gain table address 32 or above              error response, reads zero, no effec
 Small build
 -----------
 
-The small build has no wci_aco. Its ACO blocks are ordinary registers without function, region 0x6
-answers every access with an error (PSLVERR), ACO_STATUS reads zero, and ``rcv_data_o`` and ``rcv_en_o``
-are low.
+The small build has no wci_aco. Its ACO blocks are ordinary registers without function, ACO_STATUS reads
+zero, and ``rcv_data_o`` and ``rcv_en_o`` are low. Region 0x6 answers as given in Registers, section
+Tables.
 
 Reset
 -----
