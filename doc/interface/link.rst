@@ -248,6 +248,9 @@ electrode count:
   and ``status_o.compliance_event`` is high for one cycle when any of them is
   set.
 
+These take effect at the edge that ends the cycle in which the answer is
+judged, and the events are high in the next cycle.
+
 The fault bits, the compliance flags and the telemetry failure are sticky.
 ``command_i.clear_faults``, ``clear_compliance`` and ``clear_telemetry`` clear
 them, except that a bit set in the same cycle stays set. ``electrode_fault_o``
