@@ -273,6 +273,10 @@ For each steering message, at the tick that closes its burst:
    A locked unit with |e| > unlock_window becomes unlocked, clears the run count and gives
    ``unlock_event``.
 
+With the cycle of the closing tick as cycle 0, the peer record and the conflict, mismatch and discard
+events change in cycle 1. For a steering message, BIL_PHASE changes in cycle 11, BIL_FREQ in cycle 12,
+the lock state and its event in cycle 13, and a coarse step is requested in cycle 16.
+
 The unit counts its own slots since the last steering message, saturating at 255. A steering message
 clears the count, and a message judged in a slot cycle clears it instead of that slot's increment, so
 that slot has no check below. At every slot at which the count is at least interval + 1 (one
