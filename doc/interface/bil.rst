@@ -202,6 +202,9 @@ opportunity a message is sent, except in these cases:
 * The previous message is still waiting for its start tick or being sent, up to and including the
   cycle of the tick that starts its last bit. The opportunity is then skipped.
 
+The first case and the locked status bit of the message use the lock state at the start of the slot cycle,
+before the loss-of-lock check of that slot and before the decision on a burst judged in that cycle.
+
 The message starts T link ticks after the slot, counting the slot's own tick as tick 0. With
 P = 125 x hop ticks at the slot and Ph = floor(P / 2):
 
