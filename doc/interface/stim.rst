@@ -127,7 +127,8 @@ captured id.
 ``link_req_i.drop``. At a drop the unit keeps ``tick_i.frame_id`` of the slot
 as the dropped id. A frame whose captured id equals the dropped id does not
 become ready when its last record arrives, so a frame that completes after
-its slot was dropped is discarded.
+its slot was dropped is discarded. The dropped id is forgotten at the next
+take, when its frame is discarded, and when a frame with another id begins.
 
 Windows and timers
 ------------------
