@@ -74,10 +74,12 @@ here.
 Exclusions
 ==========
 
-``dv/coverage/exclusions.txt`` holds one range per line, as ``rtl/<path>:<first>[-<last>]`` followed
-by the reason. An excluded line leaves the line count and an excluded branch leaves the branch count.
-A cover point whose statement stands on an excluded line is reported as excluded and is not required
-to be hit. Lines starting with ``#`` are comments.
+``dv/coverage/exclusions.txt`` holds one entry per range. Its first line is
+``rtl/<path>:<first>[-<last>]`` followed by the reason, and every line of the range is then quoted as
+``> <text>`` without its leading and trailing blanks. The script fails before it reads any data when a
+quote differs from the source. An excluded line leaves the line count and an excluded branch leaves
+the branch count. A cover point whose statement stands on an excluded line is reported as excluded and
+is not required to be hit. Lines starting with ``#`` are comments.
 
 .. list-table::
    :header-rows: 1

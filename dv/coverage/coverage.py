@@ -117,7 +117,7 @@ def expand(span, line):
     return out
 
 
-# exclusions, one range and its reason per line
+# exclusions, one range and its reason per line, then the text of every line of the range
 
 def read_exclusions(path):
     if not path.is_file():
@@ -127,6 +127,11 @@ def read_exclusions(path):
         text = text.strip()
         if not text or text.startswith("#"):
             continue
+        if text.startswith(">"):
+            if not ranges:
+                raise Broken("%s:%d gives source text before any range" % (path, number))
+            ranges[-1]["anchors"].append(text[1:].strip())
+            continue
         match = EXCLUSION.match(text)
         if not match:
             raise Broken("%s:%d needs a path:line range and a reason" % (path, number))
@@ -134,8 +139,30 @@ def read_exclusions(path):
         if not (ROOT / source).is_file():
             raise Broken("%s:%d names a missing file %s" % (path, number, source))
         ranges.append({"file": source, "first": int(first), "last": int(last or first),
-                       "reason": reason, "used": False})
+                       "reason": reason, "used": False, "entry": number, "anchors": []})
+    for item in ranges:
+        check_anchors(path, item)
     return ranges
+
+
+# the quoted text ties a range to its lines, so a range shifted by an edit above it fails here
+def check_anchors(path, item):
+    where = "%s:%d" % (path, item["entry"])
+    first, last = item["first"], item["last"]
+    if first < 1 or last < first:
+        raise Broken("%s has an invalid range %d-%d" % (where, first, last))
+    lines = (ROOT / item["file"]).read_text().splitlines()
+    if last > len(lines):
+        raise Broken("%s reaches line %d of %s, which has %d lines" % (where, last, item["file"], len(lines)))
+    span = "%d" % first if first == last else "%d-%d" % (first, last)
+    if len(item["anchors"]) != last - first + 1:
+        raise Broken("%s quotes %d source lines but %s:%s has %d" % (
+            where, len(item["anchors"]), item["file"], span, last - first + 1))
+    for number, expected in enumerate(item["anchors"], start=first):
+        actual = lines[number - 1].strip()
+        if actual != expected:
+            raise Broken("%s expects %s:%d to read \"%s\" but it reads \"%s\"" % (
+                where, item["file"], number, expected, actual))
 
 
 def excluded(ranges, source, line):
