@@ -97,7 +97,7 @@ is not required to be hit. Lines starting with ``#`` are comments.
        listed states
    * - ``rtl/pdm/wci_pdm.sv:128``
      - Default item of the schedule case, as above with seven states
-   * - ``rtl/stim/wci_stim_sched.sv:283``
+   * - ``rtl/stim/wci_stim_sched.sv:290``
      - Default item of the step case, as above with five states
    * - ``rtl/aco/wci_aco_output.sv:142``
      - Cover point of a modulator overload. The input limit to the stable range prevents it, and the
