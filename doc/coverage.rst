@@ -74,10 +74,12 @@ here.
 Exclusions
 ==========
 
-``dv/coverage/exclusions.txt`` holds one range per line, as ``rtl/<path>:<first>[-<last>]`` followed
-by the reason. An excluded line leaves the line count and an excluded branch leaves the branch count.
-A cover point whose statement stands on an excluded line is reported as excluded and is not required
-to be hit. Lines starting with ``#`` are comments.
+``dv/coverage/exclusions.txt`` holds one entry per range. Its first line is
+``rtl/<path>:<first>[-<last>]`` followed by the reason, and every line of the range is then quoted as
+``> <text>`` without its leading and trailing blanks. The script fails before it reads any data when a
+quote differs from the source. An excluded line leaves the line count and an excluded branch leaves
+the branch count. A cover point whose statement stands on an excluded line is reported as excluded and
+is not required to be hit. Lines starting with ``#`` are comments.
 
 .. list-table::
    :header-rows: 1
@@ -95,7 +97,7 @@ to be hit. Lines starting with ``#`` are comments.
        listed states
    * - ``rtl/pdm/wci_pdm.sv:128``
      - Default item of the schedule case, as above with seven states
-   * - ``rtl/stim/wci_stim_sched.sv:283``
+   * - ``rtl/stim/wci_stim_sched.sv:290``
      - Default item of the step case, as above with five states
    * - ``rtl/aco/wci_aco_output.sv:142``
      - Cover point of a modulator overload. The input limit to the stable range prevents it, and the
