@@ -3,6 +3,12 @@ Forward link and telemetry (wci_link)."""
 
 SYNC = 0xA7
 BT_SYNC = 0xE2
+BT_FRAME_BITS = 72
+
+# cycles from the cycle in which a back-telemetry frame completes to its judge cycle, and from the
+# judge cycle to the first cycle that shows its results and events
+JUDGE_DELAY = 1
+RESULT_DELAY = 1
 
 
 def crc16(bits, crc=0xFFFF):
@@ -27,13 +33,54 @@ def forward_frame(stim, restart, seq, hop, request, records):
     return field(SYNC, 8) + body + field(crc16(body), 16)
 
 
-def back_frame(req_id, electrode, impedance, compliance, corrupt=False):
+def back_frame(req_id, electrode, impedance, compliance, corrupt=False, extra=False):
+    """A frame with corrupt has one payload bit flipped after the CRC was formed, and one with extra
+    has one bit more, inserted in the impedance field."""
     payload = field(req_id, 2) + [0] + field(electrode, 5) + field(impedance, 16) \
         + field(compliance, 32)
     crc = crc16(payload)
     if corrupt:
         payload[20] ^= 1
+    if extra:
+        payload.insert(20, 1 - payload[20])
     return field(BT_SYNC, 8) + payload + field(crc, 16)
+
+
+def bits_value(bits):
+    out = 0
+    for b in bits:
+        out = (out << 1) | b
+    return out
+
+
+class BackReceiver:
+    """Sync search of the back-telemetry receiver. It runs over every bit, waiting or not."""
+
+    def __init__(self):
+        self.window = 0
+        self.frame = None
+
+    def feed(self, bits):
+        """Returns (index within the bits, fields) of every frame that the bits complete."""
+        done = []
+        for i, b in enumerate(bits):
+            if self.frame is not None:
+                self.frame.append(b)
+                if len(self.frame) == BT_FRAME_BITS:
+                    done.append((i, self.decode(self.frame)))
+                    self.frame = None
+                    self.window = 0
+                continue
+            self.window = ((self.window << 1) | b) & 0xFF
+            if self.window == BT_SYNC:
+                self.frame = []
+        return done
+
+    @staticmethod
+    def decode(frame):
+        return dict(req_id=bits_value(frame[0:2]), electrode=bits_value(frame[3:8]),
+                    impedance=bits_value(frame[8:24]), compliance=bits_value(frame[24:56]),
+                    crc_ok=crc16(frame[0:56]) == bits_value(frame[56:72]))
 
 
 class LinkConfig:
@@ -63,6 +110,7 @@ class LinkModel:
         self.impedance = [0] * electrodes
         self.measured = [0] * electrodes
         self.events = []
+        self.changes = []
         self.skipped = 0
         # telemetry
         self.state = "idle"
@@ -94,7 +142,15 @@ class LinkModel:
             self.electrode, self.round_robin = self.next_rr, True
             self.state = "pending"
 
+    def table_word(self, electrode):
+        return self.impedance[electrode] | (self.measured[electrode] << 16)
+
+    def note_change(self, cause, slot, before):
+        if (self.fault, self.compliance) != before:
+            self.changes.append(f"X {cause} {slot} {self.fault} {self.compliance}")
+
     def command(self, kind, slot, electrode=0):
+        before = (self.fault, self.compliance)
         if kind == "request":
             self.host_pending = electrode
         elif kind == "clear_faults":
@@ -103,6 +159,7 @@ class LinkModel:
             self.compliance = 0
         elif kind == "clear_telemetry":
             self.failure = 0
+        self.note_change("clear", slot, before)
         self.start_request()
 
     def slot(self, index, hop, slot_frame, ready, records):
@@ -189,6 +246,7 @@ class LinkModel:
 
     def judge(self, slot, outcome, impedance=0, compliance=0, end=None):
         if outcome == "good":
+            before = (self.fault, self.compliance)
             e = self.electrode
             if e < self.E:
                 self.impedance[e] = impedance
@@ -200,6 +258,7 @@ class LinkModel:
             if flags:
                 self.compliance |= flags
                 self.events.append(f"compliance {slot}")
+            self.note_change("answer", slot, before)
             self.finish()
         elif self.attempts >= self.cfg.retry_limit:
             self.failure = 1

@@ -69,6 +69,10 @@ module tb_link;
     int frame_bits;
     int answer_end;
     int commit_timeout;
+    int answer_complete;
+    int probe_before;
+    int probe_after;
+    int probe_word;
     string answer_bits;
   } slot_t;
 
@@ -78,6 +82,7 @@ module tb_link;
   longint unsigned busy_cycles = 0;
   always @(posedge clk) if (busy) busy_cycles++;
   longint unsigned cycle;
+  longint run_cycle = 0;
   int current_slot = -1;
 
   task automatic read_scenario(string path);
@@ -124,16 +129,52 @@ module tb_link;
         sl.command_kind.push_back(kind);
         sl.command_electrode.push_back(e);
       end
-      if (sl.answer != 0) code = $fscanf(fd, "A %s\n", sl.answer_bits);
+      if (sl.answer != 0) begin
+        code = $fscanf(fd, "A %d %d %d %d %s\n", sl.answer_complete, sl.probe_before,
+                       sl.probe_after, sl.probe_word, sl.answer_bits);
+        if (code != 5) $fatal(1, "bad answer line %0d", s);
+      end
       slots.push_back(sl);
     end
     $fclose(fd);
+  endtask
+
+  // table reads at set cycles around the answers, run from step() beside the main thread's stimulus
+  typedef struct {
+    longint at;
+    int slot;
+    int word;
+  } probe_t;
+
+  probe_t probes[$];
+  int probe_phase = 0;
+  longint probe_start;
+
+  task automatic probe_step();
+    if (probe_phase == 2) begin
+      cfg_req = '0;
+      probe_phase = 0;
+    end else if (probe_phase == 1) begin
+      if (!cfg_rsp.ack) $fatal(1, "table read of cycle %0d without ack in the next", probe_start);
+      if (cfg_rsp.error) $fatal(1, "table read of cycle %0d answered with an error", probe_start);
+      $fdisplay(out_fd, "I %0d %0d %0d", probes[0].slot, probe_start, cfg_rsp.rdata);
+      void'(probes.pop_front());
+      probe_phase = 2;
+    end else if (probes.size() != 0 && probes[0].at <= run_cycle) begin
+      if (probes[0].at != run_cycle || cfg_req.valid)
+        $fatal(1, "table read for cycle %0d not placed", probes[0].at);
+      cfg_req = '{valid: 1'b1, write: 1'b0, addr: probes[0].word[CFG_ADDR_W-1:0], wdata: '0};
+      probe_start = run_cycle;
+      probe_phase = 1;
+    end
   endtask
 
   task automatic step();
     @(posedge clk);
     #1;
     cycle++;
+    run_cycle++;
+    probe_step();
     tick.link_bit = (cycle % 32) == 0;
     tick.sample = (cycle % 4000) == 0;
     tick.boundary = 1'b0;
@@ -208,18 +249,42 @@ module tb_link;
     end
   end
 
+  // fault and compliance state and events in every cycle, sampled between the edges
+  electrode_mask_t fault_seen = '0;
+  logic [$bits(status.compliance)-1:0] compliance_seen = '0;
+
+  always @(negedge clk) begin
+    if (fault != status.fault) $fatal(1, "electrode_fault_o differs from status_o.fault");
+    if (status.fault != fault_seen || status.compliance != compliance_seen)
+      $fdisplay(out_fd, "W %0d %0d %0d", run_cycle, status.fault, status.compliance);
+    fault_seen = status.fault;
+    compliance_seen = status.compliance;
+    if (rst_n && status.fault_event) $fdisplay(out_fd, "P fault %0d", run_cycle);
+    if (rst_n && status.compliance_event) $fdisplay(out_fd, "P compliance %0d", run_cycle);
+  end
+
   // implant answers, after the frame or with the last bit at a set cycle around its end
-  task automatic send_answer(string bits, int delay, int frame_bits, int answer_end);
+  task automatic send_answer(slot_t sl);
+    string bits;
     longint first_bit;
-    if (frame_bits != 0) begin
-      first_bit = longint'(slot_cycle) + 32 * frame_bits + answer_end - 8 * (bits.len() - 1);
+    longint complete;
+    bits = sl.answer_bits;
+    if (sl.frame_bits != 0) begin
+      first_bit = longint'(slot_cycle) + 32 * sl.frame_bits + sl.answer_end - 8 * (bits.len() - 1);
       if (longint'(cycle) > first_bit) $fatal(1, "answer would start in the past");
       while (longint'(cycle) < first_bit) step();
     end else begin
       while (link_active || cycle < slot_cycle + 2) step();
-      repeat (delay) step();
+      repeat (sl.answer_delay) step();
     end
+
+    // reads of the requested electrode's word on either side of the judge cycle
+    complete = run_cycle + 8 * sl.answer_complete;
+    probes.push_back('{at: complete + sl.probe_before, slot: current_slot, word: sl.probe_word});
+    probes.push_back('{at: complete + sl.probe_after, slot: current_slot, word: sl.probe_word});
+
     for (int i = 0; i < bits.len(); i++) begin
+      if (i == sl.answer_complete) $fdisplay(out_fd, "B %0d %0d", current_slot, run_cycle);
       bt_bit = '{valid: 1'b1, data: bits[i] == "1"};
       step();
       bt_bit = '0;
@@ -228,6 +293,7 @@ module tb_link;
   endtask
 
   task automatic cfg_read(int addr, output int value, output logic error);
+    if (probes.size() != 0 || probe_phase != 0) $fatal(1, "table read while a probe is pending");
     cfg_req = '{valid: 1'b1, write: 1'b0, addr: addr[CFG_ADDR_W-1:0], wdata: '0};
     do step(); while (!cfg_rsp.ack);
     value = cfg_rsp.rdata;
@@ -314,7 +380,7 @@ module tb_link;
       end
       if (sl.answer != 0) begin
         step();
-        send_answer(sl.answer_bits, sl.answer_delay, sl.frame_bits, sl.answer_end);
+        send_answer(sl);
       end
 
       // reset in mid-frame, then a table read in the first cycle after it
