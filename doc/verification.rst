@@ -2164,9 +2164,9 @@ state, and their coverage is merged with that of the top-level tests.
        after and on a drop and while asleep (coarse_drop), and fine corrections in each sample (fine)
    * - wci_link
      - both
-     - ``link_model.py``, frames decoded from the wire
+     - ``link_model.py``, frames decoded from the wire, telemetry results to the cycle
      - Drops and late frames, sleeping slots, a reset, a queued record skipped on a fault, answers
-       with errors and near the time-out
+       with a wrong CRC, id, electrode or length and near the time-out
    * - wci_ctl
      - both
      - A model of the register map and the timebase inside ``tb_wci_ctl.sv``, and ``sw/wci_regs.h``
@@ -2233,6 +2233,42 @@ handoffs in at least five frames. The scheduler and checker of the top-level mod
 (``dv/model/wci_units.py``) take the same step, 0 by default, and move the epoch by 125 ticks for each of
 its samples on top of the new window. No top-level test gives a step other than 0, because a single
 processor does not steer.
+
+The wci_link testbench (``dv/unit/link/tb_link.sv``) puts one answer bit on ``bt_bit_i`` in every
+eighth cycle and logs the cycle of the bit that completes each back-telemetry frame. The sync search of
+``link_model.py`` finds that bit as the 72nd after the sync word, and the answer is judged in the cycle
+after it (Washoe-CI interface specification, section Telemetry requests). The results of every answer
+are checked against that judge cycle j:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Expected
+   * - ``status_o.fault`` and ``status_o.compliance``, sampled in every cycle
+     - The model's values from cycle j + 1 of an accepted answer that changes them. No other change,
+       except after a clear or a reset, whose cycle is not checked
+   * - ``status_o.fault_event`` and ``status_o.compliance_event``
+     - High in cycle j + 1 of an accepted answer for which the model raises them, and low in every
+       other cycle
+   * - ``electrode_fault_o``
+     - Equal to ``status_o.fault`` in every cycle
+   * - Impedance word of the requested electrode, read once before and once after every answer
+     - The model's word before the answer if the read is acked in cycle j or earlier, and its word
+       after the answer if the read is requested in cycle j + 1 or later
+
+A rejected answer and an answer that completes outside the wait must therefore change none of these and
+raise no event. The specification gives the ack cycle of a table read but not the cycle whose word the
+read returns, so the reads place the change of the word only to within one cycle of the edge that ends
+cycle j. A table read also opens the unit clock. The answers therefore take turns among three placements
+of their reads: both at least six cycles away from cycle j, which leaves the edges at the end of cycles j
+and j + 1 to ``busy_o``, the first acked in cycle j, or the second requested in cycle j + 1. The
+telemetry scenario fails unless each placement has an accepted answer with a fault event, a compliance
+event falls in a placement that leaves the edge at the end of cycle j to ``busy_o`` and one in a
+placement that leaves the edge at the end of cycle j + 1 to it, and every kind of rejected answer
+occurs. The kinds are a wrong CRC, a wrong id, a wrong electrode, and one bit too many, which the
+receiver takes as a frame with a wrong CRC. An answer one bit short is not sent, because the receiver
+would complete it with the first bit of the next answer.
 
 The wci_bil testbench (``dv/unit/bil/tb_bil.sv``) runs the timebase of wci_ctl around the unit, with the
 fine and coarse corrections that the unit requests, so the loop is closed. The scenarios of ``bil_test.py``
