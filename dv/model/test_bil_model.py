@@ -74,7 +74,14 @@ for shift, table in PERIOD_TABLE.items():
     for index, number in enumerate(table):
         FIRST_CYCLE_OF[shift].setdefault(number, index)
 
-SAMPLE, BOUNDARY, SLOT, TICK, BIT, CLOSE, END, RADIO = range(8)
+SAMPLE, BOUNDARY, SLOT, TICK, BIT, CLOSE, COUNT, END, RADIO = range(9)
+
+# cycles from the closing tick to the outputs of a decision
+PEER_CYCLES = 1
+PHASE_CYCLES = 11
+WORD_CYCLES = 12
+LOCK_CYCLES = 13
+COARSE_CYCLES = 16
 
 
 # reference coding, by polynomial division instead of a shift register
@@ -280,6 +287,12 @@ class Processor:
         self.logged_slot = True
         self.since_slot = 0
         self.bil_slot(cycle, carried)
+        self.at(cycle, COUNT, self.slot_end, cycle)
+
+    # after a burst that closes at the slot's tick, which replaces the count when it steers
+    def slot_end(self, cycle):
+        if self.role() is not None and self.steered_at != cycle:
+            self.bil_count(cycle)
         self.slot_log.append((self.time_of(cycle), self.locked))
 
     # the bil unit
@@ -303,6 +316,7 @@ class Processor:
         self.burst_version = 0
         self.sending = None
         self.peer = (0, 0, 0, 0, 0)
+        self.steered_at = None
 
     def bil_role_change(self, cycle):
         self.bil_reset()
@@ -314,6 +328,14 @@ class Processor:
             return
         self.status_log.append((cycle, (self.locked, self.phase, self.word), False))
         self.peer_log.append((cycle, self.peer, False))
+
+    # the status fields of a steering message change one by one
+    def publish_steering(self, cycle, locked, word):
+        if not self.record:
+            return
+        self.status_log.append((cycle + PHASE_CYCLES, (locked, self.phase, word), False))
+        self.status_log.append((cycle + WORD_CYCLES, (locked, self.phase, self.word), False))
+        self.status_log.append((cycle + LOCK_CYCLES, (self.locked, self.phase, self.word), False))
 
     def setting(self, name):
         return self.cfg[name] or 1
@@ -355,9 +377,11 @@ class Processor:
         else:
             self.countdown = self.setting("interval") - 1
             self.offer(cycle)
+
+    def bil_count(self, cycle):
         self.missing = min(255, self.missing + 1)
         out = cycle + self.delay(0, 24, cycle)
-        if role == "follower":
+        if self.role() == "follower":
             if self.missing >= self.setting("interval") + 1:
                 self.word = self.integral
             if self.locked and self.missing >= self.setting("loss_count"):
@@ -467,7 +491,7 @@ class Processor:
             return
         burst = self.burst
         self.burst = None
-        out = cycle + self.delay(0, 24, cycle)
+        out = cycle + PEER_CYCLES
         fields = read_message(burst["bits"])
         if fields is None:
             self.log(out, "event", "discard")
@@ -480,12 +504,16 @@ class Processor:
         if hop != self.cfg["hop"]:
             self.log(out, "event", "mismatch")
         self.simulation.valid.setdefault(self.name, burst["last_time"])
+        if self.record:
+            self.peer_log.append((out, self.peer, False))
         if (self.role() == "follower" and role_bit == 0 and hop == self.cfg["hop"] and not burst["pending"]
                 and burst["stamp"] is not None):
-            self.loop(burst, out)
-        self.publish(out)
+            self.steered_at = cycle
+            locked, word = self.locked, self.word
+            self.loop(burst, cycle)
+            self.publish_steering(cycle, locked, word)
 
-    def loop(self, burst, out):
+    def loop(self, burst, cycle):
         cycles = 4000 * self.cfg["hop"]
         expected = 32 * (23 - self.cfg["offset"]) + self.cfg["latency"]
         error = (burst["stamp"] - expected) % cycles
@@ -499,7 +527,7 @@ class Processor:
         if not self.locked and abs(error) > 2000:
             whole = error if error >= 0 else error + cycles
             samples = (whole + 2000) // 4000
-            self.log(out, "coarse", samples)
+            self.log(cycle + COARSE_CYCLES, "coarse", samples)
             self.coarse_request(samples)
             self.step_pending = True
             self.run_count = 0
@@ -515,11 +543,11 @@ class Processor:
             if abs(error) > self.cfg["unlock_window"]:
                 self.locked = 0
                 self.run_count = 0
-                self.log(out, "event", "unlock")
+                self.log(cycle + LOCK_CYCLES, "event", "unlock")
         elif self.run_count >= self.setting("lock_count"):
             self.locked = 1
-            self.locks.append(self.time_of(out))
-            self.log(out, "event", "lock")
+            self.locks.append(self.time_of(cycle + LOCK_CYCLES))
+            self.log(cycle + LOCK_CYCLES, "event", "lock")
 
     # log file
     def write(self, path):

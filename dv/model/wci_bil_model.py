@@ -32,6 +32,10 @@ FIELD_COUNTS = {"reset": 1, "cfg": 12, "slot": 2, "sample": 0, "bit": 2, "stim":
                 "coarse": 1, "event": 1, "status": 3, "peer": 5, "tx": 2}
 FOREVER = float("inf")
 
+# cycles after the closing tick in which the outputs of a decision change
+DECISION_OFFSETS = {"peer": 1, "conflict": 1, "mismatch": 1, "discard": 1, "phase_error": 11, "freq": 12,
+                    "locked": 13, "lock": 13, "unlock": 13, "coarse": 16}
+
 
 class LogError(Exception):
     pass
@@ -250,14 +254,15 @@ class Timeline:
 
 
 class Expect:
-    __slots__ = ("value", "low", "high", "optional", "note", "before")
+    __slots__ = ("value", "low", "high", "optional", "note", "before", "offset")
 
-    def __init__(self, value, low, high, note, before=None):
+    def __init__(self, value, low, high, note, before=None, offset=None):
         self.value = value
         self.low = low
         self.high = high
         self.note = note
         self.before = before
+        self.offset = offset
         self.optional = False
 
 
@@ -314,6 +319,8 @@ class Unit:
         self.slot_count = -1
         self.countdown = 0
         self.sent_previous = False
+        self.sent_cycle = None
+        self.sent_locked = False
         self.slot_stamp = None
         self.peer = (0, 0, 0, 0, 0)
         self.burst = None
@@ -328,31 +335,41 @@ class Unit:
 
     # two changes of a held value in one window may show as one, or as none when the second restores the
     # value from before the first, so the earlier one is optional and so is a restoring one.
-    def expect(self, stream, value, low, high, note, before=None):
+    def expect(self, stream, value, low, high, note, before=None, offset=None):
         entries = self.expected[stream]
-        entry = Expect(value, low, high, note, before)
+        entry = Expect(value, low, high, note, before, offset)
         if before is not None and entries and entries[-1].low == low and entries[-1].before is not None:
             entries[-1].optional = True
             entry.optional = value == entries[-1].before
         entries.append(entry)
+        return entry
 
     def window(self, stamp):
         cycle, slack = self.timeline.cycle_at(stamp)
         following, more = self.timeline.cycle_at((stamp // TICK_CYCLES + 1) * TICK_CYCLES)
         return cycle - slack, following + more
 
-    def publish(self, low, high, note):
+    # a window is a function of the output name that gives the first cycle, the cycle after the last and the
+    # offset from the closing tick of a decision
+    def publish(self, window, note):
         now = {"locked": int(self.locked), "phase_error": self.phase_error, "freq": self.freq}
         for name in STATUS_FIELDS:
             if now[name] != self.shown[name]:
-                self.expect("status " + name, now[name], low, high, note, self.shown[name])
+                low, high, offset = window(name)
+                self.expect("status " + name, now[name], low, high, note, self.shown[name], offset)
                 self.shown[name] = now[name]
         if self.peer != self.shown_peer:
-            self.expect("peer", self.peer, low, high, note, self.shown_peer)
+            low, high, offset = window("peer")
+            self.expect("peer", self.peer, low, high, note, self.shown_peer, offset)
             self.shown_peer = self.peer
 
-    def event(self, name, low, high, note):
-        self.expect("event " + name, name, low, high, note)
+    def event(self, name, window, note):
+        low, high, offset = window(name)
+        self.expect("event " + name, name, low, high, note, offset=offset)
+
+    @staticmethod
+    def fixed(low, high):
+        return lambda name: (low, high, None)
 
     # replay in cycle order
     def run(self):
@@ -382,8 +399,9 @@ class Unit:
         if self.burst is not None and self.burst.close_cycle < limit:
             self.judge()
 
-    # a slot acts before a burst that closes at the same tick, so the sent status, the opportunity and the
-    # slot counts see the state of the slot cycle. A bit in the closing cycle still joins its burst.
+    # the opportunity of a slot comes before a burst that closes at the same tick, so the sent status sees
+    # the state at the start of the slot cycle. The count and its checks come after the burst, because a
+    # steering message judged there replaces them. A bit in the closing cycle still joins its burst.
     def step(self, cycle, group):
         if "cfg" in group:
             self.configure(cycle, group["cfg"])
@@ -395,8 +413,16 @@ class Unit:
             self.slot(cycle, group["slot"])
         if "bit" in group:
             self.receive(cycle, group["bit"])
-        if self.burst is not None and self.burst.close_cycle == cycle:
-            self.judge()
+        in_slot = "slot" in group and self.role is not None
+        judged = self.burst if self.burst is not None and self.burst.close_cycle == cycle else None
+        steered = judged is not None and self.judge(in_slot)
+        if in_slot and not steered:
+            locked = self.locked
+            self.count_slot(cycle)
+            if judged is not None:
+                self.results.observe("slot without steering", judged,
+                                     {"count": self.missing, "loss_count": self.setting("loss_count"),
+                                      "locked": locked, "locked_after": self.locked})
 
     def configure(self, cycle, line):
         values = dict(zip(CFG_FIELDS, line.fields))
@@ -416,7 +442,7 @@ class Unit:
             self.cut_message(cycle, stamp)
         self.clear()
         self.role = role_of(values["role"])
-        self.publish(low, high, "role change")
+        self.publish(self.fixed(low, high), "role change")
 
     def cut_message(self, cycle, stamp):
         message = self.message
@@ -474,8 +500,6 @@ class Unit:
         if self.role is None:
             return
         stamp = self.timeline.stamp(cycle)
-        low, high = self.window(stamp)
-        note = "slot in cycle %d" % cycle
         self.slot_stamp = stamp
         self.slot_count += 1
         # the slot that carries the step is already on the new grid
@@ -486,6 +510,10 @@ class Unit:
             self.opportunity(cycle, stamp)
         else:
             self.countdown -= 1
+
+    def count_slot(self, cycle):
+        window = self.fixed(*self.window(self.slot_stamp))
+        note = "slot in cycle %d" % cycle
         # counts are compared with >= so that a setting lowered below a count acts at the next slot
         self.missing = min(self.missing + 1, COUNT_LIMIT)
         if self.role == FOLLOWER:
@@ -494,8 +522,8 @@ class Unit:
             if self.locked and self.missing >= self.setting("loss_count"):
                 self.locked = False
                 self.run_count = 0
-                self.event("unlock", low, high, note + ", loss")
-        self.publish(low, high, note)
+                self.event("unlock", window, note + ", loss")
+        self.publish(window, note)
 
     # a message is open from its opportunity to its last tick, so an opportunity is also skipped while the
     # previous message waits to start.
@@ -508,6 +536,8 @@ class Unit:
             self.sent_previous = False
             return
         self.sent_previous = True
+        self.sent_cycle = cycle
+        self.sent_locked = self.locked
         hop = self.cfg["hop"]
         period = TICKS_PER_SAMPLE * hop
         half = period // 2
@@ -526,31 +556,47 @@ class Unit:
         self.expect("tx", (position, bits), end_cycle + 1 - slack, end_cycle + 2 + slack, note)
         self.message = Message(start, start + MESSAGE_BITS, bits, position, self.expected["tx"][-1])
 
-    def judge(self):
+    # every output of a decision comes at its own offset from the closing tick, widened only by the slack
+    # of a tick whose sample period is not logged to its end
+    def judge(self, in_slot=False):
         burst = self.burst
         self.burst = None
-        low, high = self.window(burst.close_stamp)
-        low -= burst.slack
-        high += burst.slack
-        note = "burst of %d bits from cycle %d" % (len(burst.bits), burst.first_cycle)
+
+        def decision(name):
+            offset = DECISION_OFFSETS[name]
+            cycle = burst.close_cycle + offset
+            return cycle - burst.slack, cycle + 1 + burst.slack, offset
+
+        note = "burst of %d bits closed in cycle %d" % (len(burst.bits), burst.close_cycle)
         fields = decode(burst.bits)
         if fields is None:
-            self.event("discard", low, high, note)
+            self.event("discard", decision, note)
             self.results.observe("discard", burst, None)
-            return
+            return False
         self.peer = (1, fields["role"], fields["hop"], fields["slot"], fields["status"])
         if fields["role"] == (0 if self.role == LEADER else 1):
-            self.event("conflict", low, high, note)
+            self.event("conflict", decision, note)
         if fields["hop"] != self.cfg["hop"]:
-            self.event("mismatch", low, high, note)
+            self.event("mismatch", decision, note)
         steering = (self.role == FOLLOWER and fields["role"] == 0 and fields["hop"] == self.cfg["hop"]
                     and not burst.pending and burst.timestamp is not None)
         self.results.observe("valid", burst, fields)
-        if steering:
-            self.steer(burst, low, high, note)
-        self.publish(low, high, note)
+        if steering and in_slot:
+            # the state that the count and checks of the slot would have seen, for the scenarios to show
+            # which corner they reached
+            state = {"locked": self.locked, "count": min(self.missing + 1, COUNT_LIMIT), "freq": self.freq,
+                     "integral": self.integral, "interval": self.setting("interval"),
+                     "loss_count": self.setting("loss_count"),
+                     "sent_locked": self.sent_locked if self.sent_cycle == burst.close_cycle else None}
+            self.steer(burst, decision, note)
+            state.update(locked_after=self.locked, coarse=self.pending)
+            self.results.observe("slot decision", burst, state)
+        elif steering:
+            self.steer(burst, decision, note)
+        self.publish(decision, note)
+        return steering
 
-    def steer(self, burst, low, high, note):
+    def steer(self, burst, decision, note):
         hop = self.cfg["hop"]
         period = CYCLES_PER_SAMPLE * hop
         arrival = TICK_CYCLES * (TX_DELAY_TICKS + SYNC_LAST_BIT - self.cfg["offset"]) + self.cfg["latency"]
@@ -563,7 +609,8 @@ class Unit:
         if not was_locked and abs(error) > COARSE_LIMIT:
             positive = error if error >= 0 else error + period
             samples = (positive + COARSE_LIMIT) // CYCLES_PER_SAMPLE
-            self.expect("coarse", samples, low, high, note)
+            low, high, offset = decision("coarse")
+            self.expect("coarse", samples, low, high, note, offset=offset)
             self.pending = True
             self.run_count = 0
             return
@@ -578,11 +625,11 @@ class Unit:
             self.run_count = 0
         if not was_locked and self.run_count >= self.setting("lock_count"):
             self.locked = True
-            self.event("lock", low, high, note)
+            self.event("lock", decision, note)
         elif was_locked and abs(error) > self.cfg["unlock_window"]:
             self.locked = False
             self.run_count = 0
-            self.event("unlock", low, high, note)
+            self.event("unlock", decision, note)
 
 
 # logged outputs
@@ -643,6 +690,8 @@ def compare(stream, expected, observed, last, results):
                          % (line, entry.low, entry.high - 1, entry.note))
         else:
             results.checked[stream] += 1
+            if entry.offset is not None:
+                results.timed[entry.offset] += 1
     for entry in expected[index:]:
         if entry.optional:
             continue
@@ -668,6 +717,7 @@ class Results:
         self.failures = []
         self.checked = Counter()
         self.unsettled = Counter()
+        self.timed = Counter()
         self.inputs = Counter()
         self.observations = defaultdict(list)
         self.lines = []
