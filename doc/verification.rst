@@ -1254,9 +1254,12 @@ Reference model
 ``dv/model/wci_bil_model.py`` replays one log in cycle order, in segments between resets. It rebuilds the
 timebase from the sample and slot lines, with sample periods of 3,999 to 4,001 cycles, and the nominal cycle
 number of each cycle. It runs the receiver, the sender and the loop of the specification bit-exact on the
-inputs and gives each predicted output a window of cycles from the tick that decides it. The logged outputs
-of a stream must match its predictions in value and order, each inside its window. A prediction whose
-window ends after the log counts as unsettled instead of missing. A log also fails when a bit position
+inputs. The outputs of the decision on a burst are expected in the single cycle that the specification
+gives for each of them (section Loop), counted from the closing tick, whose cycle the model finds from the
+sample and slot lines. Every other predicted output has a window of cycles from the tick or sample that
+decides it up to the next tick. The logged outputs of a stream must match its predictions in value and
+order, each inside its window. A prediction whose window ends after the log counts as unsettled instead of
+missing. A log also fails when a bit position
 disagrees with the slot and sample lines, when a status or peer line repeats the one before, when the first
 status is not 0 0 0 in the first cycle out of reset, or when it has no input line. The readings of the
 model where the specification leaves a choice are listed at the head of ``dv/model/check_bil.py``.
@@ -1298,8 +1301,9 @@ below.
 ``make test-bil-model`` (``dv/model/test_bil_model.py``) checks the model and the pair check against an
 independent simulation of two processors, without RTL. The simulation is event-driven on a ps timeline and
 has a separate message coding, with the CRC computed by polynomial division, a timebase with both
-corrections, and the radio latency of the bench. It places each output a random number of cycles after the
-sample or tick that decides it, inside the window that the specification allows, and writes both logs and
+corrections, and the radio latency of the bench. It places the outputs of the decision on a burst in the
+cycles that the specification gives, every other output a random number of cycles after the sample or
+tick that decides it, inside the window that the specification allows, and writes both logs and
 ``test.json`` in the formats above. The leader clock is 15,625 ps and the follower clock 15,626.5625 ps, so
 the crystals are 100 ppm apart, and the follower latency is 13 cycles. The loop of the simulation is its own
 code, with the settle window in the lock rule. Each side starts from the reset values of the BIL block,
@@ -2197,14 +2201,20 @@ state, and their coverage is merged with that of the top-level tests.
        shifts at 31 so that each error is set by the leader alone (swing). Holdover after lock at
        40 ppm, from a last message inside the windows (holdover_integral) and from one beyond the
        unlock window that saturates W (holdover_saturated), each followed by a short and a long
-       silence. The scenarios commit the reset values of the register package, read from it by
+       silence. Steering messages whose burst closes in a slot cycle, at a count of interval + 1 while
+       W differs from I, at the loss count while locked, with a coarse request while W differs from I,
+       and with decisions that unlock and lock the follower in a slot at which it sends, then a
+       message with another hop judged there at the loss count, which does not steer and so unlocks
+       (judged_slot). The scenarios commit the reset values of the register package, read from it by
        ``bil_test.py``, unless they set their own, and lock, saturation and holdover also run at the
        reset gains (lock_reset_gains, saturation_reset_gains, holdover_reset_gains). Besides the
        model check, ``bil_test.py`` fails swing unless its log shows a run of lock_count such
        messages without a lock event and a lock event after it. It fails holdover_integral and
        holdover_saturated unless a holdover moves W to a non-zero integral (from a saturated W in
        holdover_saturated), and the first steering message after it shows, from its logged error and
-       W and kp_shift, that it started from that integral
+       W and kp_shift, that it started from that integral. It fails judged_slot unless the model
+       finds each of its six cases there. Every scenario prints how many of its decision outputs were
+       matched in their cycle, and fails when it judged a burst and none was
    * - wci_aco
      - large
      - ``wci_aco_model.py`` on the handovers, commits, table accesses and resets of the testbench log:

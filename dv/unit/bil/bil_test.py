@@ -486,6 +486,70 @@ def build_edges(build):
     return s
 
 
+def build_judged_slot(build):
+    """Steering messages closed in a slot cycle, which clear the count in place of the slot's increment
+    and so skip its holdover and loss checks: at a count of interval + 1 while locked, at the loss
+    count, a coarse request with W apart from I, and decisions that unlock and lock the unit in a slot
+    at which it sends. A message with another hop closed in a slot cycle at the loss count does not
+    steer, so that slot counts and unlocks. Each message is placed by its error, and one that must close
+    at the next slot has its bits after the sync word spread out so that its last bit comes 80 cycles
+    before that slot. The gains leave I at zero and set W to the error, so that a holdover shows as W
+    returning to zero."""
+    s = Scenario("judged_slot", build)
+    hop = 4
+    interval_cycles = SAMPLE * hop
+    arrival = 14200
+    sync_delay = TICK * (TX_DELAY_TICKS + SYNC_BITS - 1)
+    s.commit(-1, 100, hop=hop, role=2, interval=1, offset=0, latency=arrival - sync_delay, kp_shift=16,
+             ki_shift=31, lock_window=8, settle_window=2, lock_count=2, loss_count=8, unlock_window=64)
+
+    def send(slot, error, at_slot=False, sent_hop=hop):
+        stamp = arrival + error
+        gaps = None
+        if at_slot:
+            spread = interval_cycles - 80 - (stamp + TICK * (model.MESSAGE_BITS - SYNC_BITS))
+            steps = model.MESSAGE_BITS - SYNC_BITS
+            assert 0 <= spread <= steps * (TICK - 8)
+            gaps = {SYNC_BITS + j: spread // steps + (j < spread % steps) for j in range(steps)}
+        s.burst(slot, stamp - TICK * (SYNC_BITS - 1), message(0, sent_hop, slot, 0), gaps=gaps)
+
+    # lock on errors 0, 1 and 2, so W = 2 and I = 0
+    for slot, error in ((1, 0), (2, 1), (3, 2)):
+        send(slot, error)
+    # count 2 = interval + 1 in the slot of the judgement, no holdover
+    send(4, 3, at_slot=True)
+    # loss_count 2, so the count reaches both limits there, no unlock
+    s.commit(5, 200, loss_count=2)
+    send(5, 3)
+    send(6, 4, at_slot=True)
+    # loss_count 4, with a holdover at count 2 before, no unlock at count 4
+    s.commit(7, 200, loss_count=4)
+    send(7, 4)
+    send(10, 5, at_slot=True)
+    s.commit(11, 200, loss_count=8)
+
+    # unlock in slot 13, which sends while locked
+    send(11, 5)
+    send(12, 100, at_slot=True)
+    # run count 0, then 1, then lock in slot 17, which sends while unlocked
+    send(13, 1)
+    send(14, 1)
+    send(16, 1, at_slot=True)
+
+    # loss_count 2, and a message with another hop judged in slot 19 at count 2 unlocks
+    s.commit(17, 200, loss_count=2)
+    send(17, 1)
+    send(18, 1, at_slot=True, sent_hop=hop + 1)
+
+    # W = 100 and I = 0, then a coarse request at count 2 in slot 22
+    arrival -= 3000
+    s.commit(19, 200, loss_count=8, latency=arrival - sync_delay)
+    send(20, 100)
+    send(21, 3000, at_slot=True)
+    s.finish(27, 100)
+    return s
+
+
 # checks that a scenario reached its case, from the observed log
 
 DECISION_CYCLES = 200
@@ -588,10 +652,33 @@ def reached_holdover(log, saturated):
     return True, "; ".join(notes)
 
 
+def reached_judged_slot(log):
+    decisions = [value for _, _, value in log.results.observations["slot decision"]]
+    corners = {
+        "locked at interval + 1 with W apart from I": lambda d: (
+            d["locked"] and d["count"] >= d["interval"] + 1 and d["freq"] != d["integral"]),
+        "locked at the loss count and kept": lambda d: d["locked"] and d["count"] >= d["loss_count"]
+        and d["locked_after"],
+        "coarse at interval + 1 with W apart from I": lambda d: (
+            d["coarse"] and d["count"] >= d["interval"] + 1 and d["freq"] != d["integral"]),
+        "unlocked while sending as locked": lambda d: d["sent_locked"] is True and not d["locked_after"],
+        "locked while sending as unlocked": lambda d: d["sent_locked"] is False and d["locked_after"],
+    }
+    missed = [name for name, test in corners.items() if not any(test(d) for d in decisions)]
+    others = [value for _, _, value in log.results.observations["slot without steering"]]
+    if not any(d["locked"] and not d["locked_after"] and d["count"] >= d["loss_count"] for d in others):
+        missed.append("unlocked by the loss count with a message that does not steer")
+    if missed:
+        return False, f"{len(decisions)} steering messages judged in a slot cycle, none {', none '.join(missed)}"
+    return True, (f"{len(decisions)} steering messages judged in a slot cycle: " + ", ".join(corners)
+                  + f", and {len(others)} other bursts, one unlocked by the loss count")
+
+
 REACHED = {
     "swing": reached_swing,
     "holdover_integral": functools.partial(reached_holdover, saturated=False),
     "holdover_saturated": functools.partial(reached_holdover, saturated=True),
+    "judged_slot": reached_judged_slot,
 }
 
 
@@ -615,6 +702,7 @@ BUILDERS = {
     "sending": build_sending,
     "role_change": build_role_change,
     "edges": build_edges,
+    "judged_slot": build_judged_slot,
 }
 
 
@@ -633,8 +721,15 @@ def main():
     if result.returncode != 0:
         print(f"{case}: checker failed")
         sys.exit(1)
+    log = Observed(out + ".obs")
+    judged = len(log.results.observations["valid"]) + len(log.results.observations["discard"])
+    timed = log.results.timed
+    print(f"{case}: {judged} bursts judged, outputs in their decision cycle: "
+          + (", ".join(f"cycle {offset} {timed[offset]}" for offset in sorted(timed)) or "none"))
+    if judged and not timed:
+        print(f"{case}: no output of a decision was checked in its cycle")
+        sys.exit(1)
     if case in REACHED:
-        log = Observed(out + ".obs")
         reached, note = REACHED[case](log)
         if log.problems or not reached:
             print(f"{case}: case not reached: {'; '.join(log.problems + [note])}")
