@@ -2470,10 +2470,10 @@ was not measured.
      - ``make test-bil-model``
      - 19
      - 23
-   * - test-bil, both builds compiled, 16 scenarios each
+   * - test-bil, both builds compiled, 17 scenarios each
      - ``make JOBS=2 test-bil``
-     - 164
-     - 153
+     - 138
+     - 143
    * - test-bil-sweep, four cases of the sweep
      - ``make JOBS=2 test-bil-sweep``
      - 19

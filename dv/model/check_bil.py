@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 # readings of the bil log and test formats where they leave a choice:
 # - lines of one cycle may come in any order. The inputs of a cycle act in the order cfg, stim, sample,
-#   slot, bit, and a burst that closes at a tick of that cycle is judged after them.
+#   slot, bit, and a burst that closes at a tick of that cycle is judged after them. The slot count and
+#   its holdover and loss checks come after that judgement.
 # - a log may start without a reset line, and then its first line is the first cycle out of reset.
 # - a fine line logged in the cycle of a sample strobe belongs to the strobe before that one.
 # - the peer hop is the hop itself, the message field plus one.
