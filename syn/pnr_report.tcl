@@ -80,39 +80,142 @@ if {$drc_errors > 0} {
   fail "[expr {int($drc_errors)}] router drc violations"
 }
 
+# constants from tie cells have no timed path and need none
+proc switching_pins {pins} {
+  set result {}
+  foreach pin $pins {
+    if {[sta::pin_sim_logic_value $pin] ni {0 1}} {
+      lappend result $pin
+    }
+  }
+  return $result
+}
+
+proc pin_names {pins} {
+  set names {}
+  foreach pin $pins {
+    lappend names [get_full_name $pin]
+  }
+  return $names
+}
+
+proc missing {names timed} {
+  set result {}
+  foreach name $names {
+    if {![dict exists $timed $name]} {
+      lappend result $name
+    }
+  }
+  return $result
+}
+
+proc fail_missing {names what} {
+  set count [llength $names]
+  if {$count > 5} {
+    set names [list {*}[lrange $names 0 4] ...]
+  }
+  if {$count > 0} {
+    fail "$count $what: [join $names {, }]"
+  }
+}
+
+# outputs and asynchronous pins that switch. check_setup misses an output delay that was removed
+# after the sdc was read, so each output is also looked up among the timed paths of each corner.
+set output_names {}
+foreach port [all_outputs] {
+  lappend output_names {*}[pin_names [switching_pins [list [sta::get_port_pin $port]]]]
+}
+set async_names [pin_names [switching_pins [all_registers -async_pins]]]
+
+# endpoints without a check or a port delay. Both corners read the same sdc, so one check serves both.
+puts ""
+set constrained [check_setup -verbose -unconstrained_endpoints]
+if {$constrained ni {0 1}} {
+  puts "FAIL check_setup returned \"$constrained\""
+  exit 1
+}
+if {!$constrained} {
+  fail "unconstrained endpoints, listed by check_setup above"
+} else {
+  puts "unconstrained endpoints  none"
+}
+
 # worst slack and total negative slack of each corner
 set worst_overall(max) ""
 set worst_overall(min) ""
-puts "\ncorner  check    worst slack   total negative slack   failing endpoints"
+puts "\ncorner  check      worst slack   total negative slack   failing endpoints   timed endpoints"
 foreach scene {slow fast} {
   if {[catch {get_scenes $scene} found] || [llength $found] == 0} {
     puts "FAIL no corner $scene in the design"
     exit 1
   }
-  foreach {check delay} {setup max hold min} {
+  foreach {check delay async_check} {setup max recovery hold min removal} {
     set paths [find_timing_paths -path_delay $delay -scenes $scene -group_path_count 1000000 \
       -endpoint_path_count 1 -sort_by_slack]
     if {[llength $paths] == 0} {
       puts "FAIL no $check paths at the $scene corner"
       exit 1
     }
-    set worst [get_property [lindex $paths 0] slack]
-    set total 0.0
-    set failing 0
+    set timed {}
+    set async_timed {}
+    foreach name [list $check $async_check] {
+      set worst($name) ""
+      set total($name) 0.0
+      set failing($name) 0
+    }
     foreach path $paths {
+      if {[catch {$path check_role} role]} {
+        puts "FAIL no check role for a $check path at the $scene corner: $role"
+        exit 1
+      }
       set slack [get_property $path slack]
-      if {$slack < 0} {
-        set total [expr {$total + $slack}]
-        incr failing
+      set name [get_full_name [get_property $path endpoint]]
+      dict set timed $name 1
+      set rows [list $check]
+      if {$role eq $async_check} {
+        dict set async_timed $name 1
+        lappend rows $async_check
+      }
+      foreach row $rows {
+        if {$worst($row) eq "" || $slack < $worst($row)} {
+          set worst($row) $slack
+        }
+        if {$slack < 0} {
+          set total($row) [expr {$total($row) + $slack}]
+          incr failing($row)
+        }
       }
     }
-    puts [format "%-6s  %-6s  %9.3f ns   %17.3f ns   %17d" $scene $check $worst $total $failing]
-    if {$worst < 0} {
-      fail "negative $check slack at the $scene corner"
+    set count($check) [dict size $timed]
+    set count($async_check) [dict size $async_timed]
+    foreach row [list $check $async_check] {
+      if {$worst($row) eq ""} {
+        puts [format "%-6s  %-8s  %9s      %17.3f ns   %17d   %15d" $scene $row none 0.0 0 0]
+        fail "no $row check timed at the $scene corner"
+        continue
+      }
+      puts [format "%-6s  %-8s  %9.3f ns   %17.3f ns   %17d   %15d" $scene $row $worst($row) \
+        $total($row) $failing($row) $count($row)]
+      if {$worst($row) < 0} {
+        fail "negative $row slack at the $scene corner"
+      }
     }
-    if {$worst_overall($delay) eq "" || $worst < $worst_overall($delay)} {
-      set worst_overall($delay) $worst
+    if {$count($async_check) > 0} {
+      fail_missing [missing $async_names $async_timed] \
+        "asynchronous pins without a $async_check check at the $scene corner"
     }
+    fail_missing [missing $output_names $timed] "output ports without a $check check at the $scene corner"
+    lappend endpoint_counts($check) $count($check)
+    if {$worst_overall($delay) eq "" || $worst($check) < $worst_overall($delay)} {
+      set worst_overall($delay) $worst($check)
+    }
+  }
+}
+
+# an endpoint timed at one corner only is unconstrained at the other
+foreach check {setup hold} {
+  if {[lindex $endpoint_counts($check) 0] != [lindex $endpoint_counts($check) 1]} {
+    fail "$check endpoints differ between the corners ([join $endpoint_counts($check) { and }])"
   }
 }
 
