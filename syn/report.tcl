@@ -120,3 +120,43 @@ report_checks -path_delay max -scenes slow -group_path_count 3 -endpoint_path_co
   -fields {fanout slew cap} -digits 3
 report_checks -path_delay max -scenes slow -from $reg_clocks -to $reg_data -group_path_count 3 \
   -endpoint_path_count 1 -fields {fanout slew cap} -digits 3
+
+# endpoints without a check or a port delay. The false path on the asynchronous pins above is an
+# exception on a check that exists, so check_setup does not count those pins.
+puts ""
+set failures {}
+set constrained [check_setup -verbose -unconstrained_endpoints]
+if {$constrained ni {0 1}} {
+  puts "FAIL check_setup returned \"$constrained\""
+  exit 1
+}
+if {!$constrained} {
+  lappend failures "unconstrained endpoints, listed by check_setup above"
+}
+
+# every output port that is not tied off has its setup and hold path
+set untimed {}
+foreach {delay scene} {max slow min fast} {
+  set timed {}
+  foreach path [find_timing_paths -to $outputs -path_delay $delay -scenes $scene \
+      -group_path_count 1000000 -endpoint_path_count 1] {
+    dict set timed [get_full_name [get_property $path endpoint]] 1
+  }
+  foreach port $outputs {
+    set pin [sta::get_port_pin $port]
+    if {[sta::pin_sim_logic_value $pin] ni {0 1} && ![dict exists $timed [get_full_name $pin]]} {
+      lappend untimed "[get_full_name $pin] ($delay)"
+    }
+  }
+}
+if {[llength $untimed] > 0} {
+  lappend failures "[llength $untimed] output ports without a timed path: [join $untimed {, }]"
+}
+
+if {[llength $failures] > 0} {
+  foreach message $failures {
+    puts "FAIL $message"
+  }
+  exit 1
+}
+puts "unconstrained endpoints: none"
