@@ -114,13 +114,16 @@ statistics per unit are ``reports/ihp-sg13g2/<top>_<build>/base/synth_stat.txt``
 area, the cell, flop, clock-gate and macro counts, the flops per instance below the top, the worst setup
 slack and total negative slack at the slow corner, the worst path of each class (register to register,
 input to register, register to output, input to output), the worst endpoint of each instance, and the
-three worst paths in full.
+three worst paths in full. The target fails when ``check_setup -unconstrained_endpoints`` finds an
+endpoint without a check or a port delay, and when an output port that is not tied off has no setup path
+at the slow corner or no hold path at the fast corner.
 
 The netlist is not placed yet, so the report differs from sign-off timing in three ways. The recovery and
-removal checks are not timed, because the reset nets have no buffers yet. High-fanout nets are buffered in
-memory by ``repair_design -pre_placement`` before timing, because the synchronized reset also reaches data
-logic in several units and its fanout of thousands of pins gives hundreds of nanoseconds of slew until it
-is buffered.
+removal checks are not timed, because the reset nets have no buffers yet. They are false paths, which
+``check_setup`` does not count as unconstrained. High-fanout nets are buffered in memory by
+``repair_design -pre_placement`` before timing, because the synchronized reset also reaches data logic in
+several units and its fanout of thousands of pins gives hundreds of nanoseconds of slew until it is
+buffered.
 The netlist on disk is not changed. Wires have no parasitics, so the slack is optimistic by the wire delay.
 
 Layout report
@@ -145,9 +148,21 @@ and writes nothing below ``SYN_WORK``. Its own log is ``pnr-report/<top>_<build>
    * - Router DRC violations
      - ``detailedroute__route__drc_errors``
      - none
+   * - Unconstrained endpoints
+     - ``check_setup -unconstrained_endpoints``
+     - none
+   * - Output ports that are not tied off, per corner
+     - setup and hold paths of the routed design
+     - every port has both
    * - Worst setup and hold slack, slow and fast corner
      - OpenSTA on the routed design, per corner
      - not negative
+   * - Worst recovery and removal slack, slow and fast corner
+     - paths whose check role is ``recovery`` or ``removal``
+     - at least one path of each, every asynchronous pin that is not tied off has both, not negative
+   * - Timed endpoints, per corner and check
+     - endpoints with a path of that check
+     - the same number at both corners, for setup and for hold
    * - Total negative slack and failing endpoints, per corner and check
      - sum over the endpoints with negative slack
      - reported
@@ -155,9 +170,10 @@ and writes nothing below ``SYN_WORK``. Its own log is ``pnr-report/<top>_<build>
      - ``finish__design__instance__*``, ``finish__design__die__area``
      - reported
 
-The target fails when a file or a metric is missing or is not a number, when a pass criterion is missed,
-and when the worst setup or hold slack over both corners differs by more than 1 ps from the flow's own
-figure in ``6_report.json``, which would mean that the script timed other data than the final report.
+The target fails when a file, a metric, a corner or the check role of a path is missing or cannot be
+read, when a metric is not a number, when a pass criterion is missed, and when the worst setup or hold
+slack over both corners differs by more than 1 ps from the flow's own figure in ``6_report.json``, which
+would mean that the script timed other data than the final report.
 
 Constraints
 ===========
@@ -185,15 +201,15 @@ minimum and maximum delay.
      - 0 ns in
      - sampled tens of cycles after they settle, half the period left to the pad side
    * - ``pdm_clk_o``, ``tdm_bclk_o``, ``tdm_fsync_o``, ``link_data_o``, ``link_active_o``, ``bin_tx_o``,
-       ``bin_active_o``, ``irq_o``, ``status_*``
+       ``bin_active_o``, ``rcv_data_o``, ``rcv_en_o``, ``irq_o``, ``status_*``
      - 7.8 ns out
      - 0 ns out
-     - change at most once per PDM edge, link bit or radio bit
+     - change at most once per PDM edge, link bit, radio bit or receiver bit
    * - ``bt_strobe_i``, ``bt_data_i``, ``bin_strobe_i``, ``bin_data_i``
      - 5 ns max delay to the synchronizer, hold not timed
      - 0 ns in
      - asynchronous
-   * - ``rst_ni``
+   * - ``rst_ni`` of ``wci_top``
      - false path
      - false path
      - asynchronous assertion, release retimed by ``wci_reset_sync``
@@ -201,25 +217,27 @@ minimum and maximum delay.
 The two back-telemetry pins enter one two-stage synchronizer together, and so do the two radio pins. The
 5 ns limit keeps these routes short, so the skew within each pair stays far below one bit time.
 
-When a unit is synthesized or laid out alone, every input except ``clk_i``, ``rst_ni``, the
-back-telemetry pins and the radio pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum
-of 0.2 ns, and every output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly
-every unit output comes from a flop and the top adds only wiring, so 30 % covers the far side. A
-combinational path through a unit (``busy_o`` from a tick strobe, for example) keeps 40 % of the period.
+When a unit is synthesized or laid out alone, every input except ``clk_i``, the back-telemetry pins and
+the radio pins arrives 4.7 ns (30 % of the period) after the edge, with a minimum of 0.2 ns, and every
+output is required 4.7 ns before the next edge, with a minimum of -0.2 ns. Nearly every unit output comes
+from a flop and the top adds only wiring, so 30 % covers the far side. A combinational path through a
+unit (``busy_o`` from a tick strobe, for example) keeps 40 % of the period. The ``rst_ni`` of a unit is
+the output of ``wci_reset_sync`` and is released on a clock edge, so it is timed like the other unit
+inputs, with the recovery and removal checks of the unit flops and its data paths into the unit logic.
 Paths between units are timed exactly only in the synthesis of the whole block.
 
 In the flow, the floorplan stage times the netlist before the reset nets are buffered. ``PRE_FLOORPLAN_TCL``
 (``syn/floorplan_pre.tcl``) therefore removes the recovery and removal checks for the floorplan repair, and
 ``POST_FLOORPLAN_TCL`` (``syn/floorplan_post.tcl``) restores them before the constraints are written for
-placement, so every later stage times them.
+placement. From placement on, every stage times them against the input delay of ``rst_ni``.
 
 Results
 =======
 
 Timing figures are setup slack at the slow corner on the synthesized netlist, with the report steps
 above. All figures change with the RTL and are renewed by running the target again. The synthesis
-figures of the whole block were taken in a copy of the repository at commit a2186c3, whose ``rtl/`` and
-``syn/`` folders equal those of the current tree.
+figures of the whole block were taken at commit a49b5d1, whose ``rtl/`` and ``syn/`` folders equal those
+of the current tree.
 
 Large build
 -----------
@@ -263,7 +281,8 @@ The synchronized reset drives data paths in ``wci_fft``, ``wci_env``, ``wci_feat
 ``wci_arb`` and the enables of their unit clock gates, through ready outputs that are held low while their
 unit is in reset (``bin_ready_o`` of ``wci_env``, for example). These are single-cycle paths after reset
 release. Their slack depends on the insertion delay of the reset tree, so they are timed exactly only in
-the layout.
+the layout of each unit, from ``rst_ni`` under the input delay of the unit inputs. The synthesis of the
+whole block times them from the flop of ``wci_reset_sync`` with the reset nets buffered only in memory.
 
 Small build
 -----------
@@ -300,7 +319,8 @@ Small build
      - ``make synth SYN_BUILD=small``
 
 The small build has more flops and more standard-cell area than the large one, because its tree images
-are kept in flops.
+are kept in flops. It has no ``wci_aco``, so ``rcv_data_o`` and ``rcv_en_o`` are tied low and have no timed
+path.
 
 Flops per unit
 --------------
