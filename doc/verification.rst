@@ -83,8 +83,10 @@ The implant model applies these checks to every frame of every test.
    * - Window
      - Offset below P = 125 x hop, frame length below P
    * - Pulses
-     - No overlap and at least the minimum gap between any two held pulses, starts at least the budget
-       spacing apart, checked against every pulse still held, including those received before a reset
+     - Every new pulse is checked against every pulse still held, including those received before a
+       reset. No two pulses overlap and their starts lie at least the budget spacing apart. Two pulses
+       received between the same resets are at least the minimum gap apart, and a pulse received after a
+       reset starts at least 232 ticks after the end of every pulse received before it
    * - Charge
      - Code x width not above the limit programmed for the electrode, a pulse on an electrode without a
        limit fails

@@ -19,6 +19,9 @@ module wci_tb_implant #(
 
   localparam int unsigned BitCycles = 32;
   localparam int unsigned HoldoffTicks = 8700;
+  // Pulses on the two sides of a reset need not keep the minimum gap. The hold-off leaves at least this
+  // many ticks from the end of a pulse sent before the reset to the start of any pulse after it.
+  localparam int unsigned ResetGapTicks = 232;
   localparam int unsigned HeldMax = 512;
   localparam int unsigned RecordCycles = 40 * BitCycles;
 
@@ -26,6 +29,7 @@ module wci_tb_implant #(
     longint start;
     longint stop;
     int electrode;
+    int unsigned segment;
   } pulse_t;
 
   // rules in force, set by the test program
@@ -72,7 +76,9 @@ module wci_tb_implant #(
   int unsigned seq_last = 0;
   bit seq_known = 1'b0;
 
+  // pulses held, each with the count of resets before it was received
   pulse_t held[$];
+  int unsigned segment = 0;
   bit receiving = 1'b0;
   logic active_q = 1'b0;
   longint frame_start = 0;
@@ -139,10 +145,25 @@ module wci_tb_implant #(
     pulse.start = start;
     pulse.stop = start + longint'(2 * width + gap) * BitCycles;
     pulse.electrode = electrode;
+    pulse.segment = segment;
     foreach (held[i]) begin
       longint gap_cycles = longint'(min_gap) * BitCycles;
       longint spacing_cycles = longint'(spacing < SPACING_MIN ? SPACING_MIN : spacing) * BitCycles;
-      if (held[i].start <= pulse.start) begin
+      longint reset_gap_cycles = longint'(ResetGapTicks) * BitCycles;
+      if (held[i].segment != pulse.segment) begin
+        if (pulse.start < held[i].stop + reset_gap_cycles) begin
+          fail($sformatf(
+               "implant: pulse at %0d on e%0d is %0d ticks after pulse %0d..%0d on e%0d before a reset, below %0d",
+               pulse.start,
+               electrode,
+               (pulse.start - held[i].stop) / longint'(BitCycles),
+               held[i].start,
+               held[i].stop,
+               held[i].electrode,
+               ResetGapTicks
+               ));
+        end
+      end else if (held[i].start <= pulse.start) begin
         if (pulse.start < held[i].stop + gap_cycles) begin
           fail($sformatf(
                "implant: pulse at %0d on e%0d overlaps or is within the gap of pulse %0d..%0d on e%0d",
@@ -414,9 +435,11 @@ module wci_tb_implant #(
     end
   endfunction
 
-  // Drop the frame on the wire when the reset falls. The bits received up to then must still start
-  // with the sync word, and the frame is neither counted nor decoded.
+  // A fall of the reset starts a new segment of the pulse timeline and drops the frame on the wire. The
+  // bits received up to then must still start with the sync word, and the frame is neither counted nor
+  // decoded.
   always @(negedge rst_ni) begin
+    segment++;
     if (receiving) begin
       for (int unsigned i = 0; i < bits.size() && i < 8; i++) begin
         if (bits[i] != bit'(8'hA7 >> (7 - i))) begin
