@@ -159,8 +159,9 @@ state, so a mismatch names the unit that produced it.
      - Curve interpolation, crossfade blend, T and C scaling
      - Mapped records
    * - Scheduler and checker
-     - Timers, rebase, interleaver with the catch-up of every selected channel, code clamp under the
-       ceiling sampled when the interleaver starts, checker, ramp and lockout, hold-off
+     - Frame input with the dropped id, timers, rebase, interleaver with the catch-up of every selected
+       channel, code clamp under the ceiling sampled when the interleaver starts, checker, ramp and
+       lockout, hold-off
      - Pulse records on the handoff to wci_link, violation events
    * - Link
      - Slot decision, keepalive count, sequence, restart, hop, fault skip

@@ -385,11 +385,15 @@ class Scheduler:
             self.selection = {}
             self.frame_id = frame_id
             self.collecting = True
+            if frame_id != self.dropped_id:
+                self.dropped_id = None
         if present:
             self.selection[channel] = (electrode, code, zc_valid, zc_offset)
         if last:
             self.collecting = False
-            if self.frame_id != self.dropped_id:
+            if self.frame_id == self.dropped_id:
+                self.dropped_id = None
+            else:
                 self.ready = True
                 self.ready_id = self.frame_id
 
@@ -450,6 +454,7 @@ class Scheduler:
         if not take:
             return None
         self.ready = False
+        self.dropped_id = None
         self.sample = CEILING_SAMPLE + (CEILING_RAMP_CYCLES if self.ramp_step else 0)
         # a clear before the sample cycle gives the whole frame the ceiling of the normal state
         self.frame_ceiling = 255 if clear is not None and clear < self.sample else self.ceiling
