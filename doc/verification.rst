@@ -970,8 +970,8 @@ Tests
      - The activity workload with the acoustic output on through a compressive table, 40 ms window
    * - aco-small
      - Small build. The ACO blocks written, committed and read back, gain table entries 0, 1, 31 and 32
-       written and read with PSLVERR, ACO_STATUS read as zero before and after 14 ms of speech, and both
-       pins low at every tick
+       written and read, each ending with PSLVERR after exactly one wait state, ACO_STATUS read as zero
+       before and after 14 ms of speech, and both pins low at every tick
 
 Every test compares every tick bit-exactly. The measurements of each test are listed below. A
 measurement fails the test when its case is not reached.

@@ -164,7 +164,7 @@ class AcoCheck:
             elif tag == "READ" and int(fields[0], 16) in (regs.ADDR["ACO_STATUS"], regs.ADDR["IRQ_STATUS"]):
                 # a register read returns the contents of its decode cycle, two cycles before the log
                 merged.append((cycle - 2, 5, "read", (int(fields[0], 16), int(fields[1], 16))))
-        for cycle, kind, addr, data, strobe, error in self.checker.apb:
+        for cycle, kind, addr, data, strobe, error, _ in self.checker.apb:
             if kind != "w" or error:
                 continue
             if addr == regs.ADDR["CLEAR"] and strobe & 1 and data & regs.CLEAR_ACOUSTIC:

@@ -65,7 +65,7 @@ def parse_apb(path):
             if len(parts) < 7:
                 continue
             events.append((int(parts[0]), parts[1], int(parts[2], 16), int(parts[3], 16), int(parts[4], 16),
-                           int(parts[5])))
+                           int(parts[5]), int(parts[6])))
     return events
 
 
@@ -435,7 +435,7 @@ class Checker:
                 merged.append((cycle - 2, 3, tag, fields + [cycle]))
             else:
                 merged.append((cycle, 0, tag, fields))
-        for cycle, kind, addr, data, strobe, error, *_ in [(a[0], a[1], a[2], a[3], a[4], a[5]) for a in self.apb]:
+        for cycle, kind, addr, data, strobe, error, _ in self.apb:
             if kind == "w" and not error:
                 # a table write reaches the pending copy at the edge that ends its ack, two cycles before the log
                 table = 0x1000 <= addr < 0x6000
@@ -2575,7 +2575,7 @@ def attribute_host_errors(checker, results):
             expected.setdefault(int(words[1], 16), []).append(int(words[-1]) if len(words) > 4 else 0)
     acks = [(c, int(f[0]), int(f[3])) for c, tag, f in checker.events if tag == "CFG"]
     summary = {}
-    for cycle, kind, addr, data, strobe, error in checker.apb:
+    for cycle, kind, addr, data, strobe, error, _ in checker.apb:
         if not error or 1 in expected.get(addr, [0]):
             continue
         owner = "wci_ctl"
@@ -2586,6 +2586,23 @@ def attribute_host_errors(checker, results):
         summary[key] = summary.get(key, 0) + 1
     for (owner, region, kind), count in sorted(summary.items()):
         results.fail("host", "%d unexpected PSLVERR on %s to region 0x%s, answered by %s" % (count, "writes" if kind == "w" else "reads", region, owner))
+
+
+# wait states of an access to region 0x6 in the small build, which has no owner for it
+SMALL_ACO_REGION_WAITS = 1
+
+
+def check_aco_region(checker, results):
+    """Every access to region 0x6 of the small build ends with PSLVERR after one wait state."""
+    accesses = [a for a in checker.apb if a[2] >> 12 == regs.ACO_TABLE >> 12]
+    if not results.expect("testbench", checker.build_name == "small" and accesses,
+                          "no access to region 0x6 in a small build to check"):
+        return
+    for cycle, kind, addr, data, strobe, error, waits in accesses:
+        results.expect("host", error == 1 and waits == SMALL_ACO_REGION_WAITS,
+                       "%s 0x%04x ending at %d: pslverr %d after %d wait states, expected pslverr 1 after %d" % (
+                           "write" if kind == "w" else "read", addr, cycle, error, waits, SMALL_ACO_REGION_WAITS))
+    results.figure("region 0x6: %d accesses, wait states %s" % (len(accesses), sorted({a[6] for a in accesses})))
 
 
 def scan_simulation_log(path, results):
@@ -2698,6 +2715,8 @@ def main():
             check_dwell_flip(checker, results)
         if "irq" in checks:
             check_irq(checker, results)
+        if "aco_region" in checks:
+            check_aco_region(checker, results)
         if "backlog" in checks:
             check_backlog(checker, results)
         if "record_timing" in checks:
@@ -2719,7 +2738,7 @@ def main():
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
                  "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame",
-                 "kept_interval", "clear_take", "gate_writes", "aco"}
+                 "kept_interval", "clear_take", "gate_writes", "aco", "aco_region"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

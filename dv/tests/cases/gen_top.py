@@ -1280,7 +1280,7 @@ def t_aco_small(test):
     test.wait_ms(15)
     test.read(regs.ADDR["ACO_STATUS"], 0)
     aco_checks(test, "pins_low")
-    test.setup["checks"] += ["chain"]
+    test.setup["checks"] += ["chain", "aco_region"]
 
 
 TESTS = {
