@@ -83,8 +83,10 @@ The implant model applies these checks to every frame of every test.
    * - Window
      - Offset below P = 125 x hop, frame length below P
    * - Pulses
-     - No overlap and at least the minimum gap between any two held pulses, starts at least the budget
-       spacing apart, checked against every pulse still held, including those received before a reset
+     - Every new pulse is checked against every pulse still held, including those received before a
+       reset. No two pulses overlap and their starts lie at least the budget spacing apart. Two pulses
+       received between the same resets are at least the minimum gap apart, and a pulse received after a
+       reset starts at least 232 ticks after the end of every pulse received before it
    * - Charge
      - Code x width not above the limit programmed for the electrode, a pulse on an electrode without a
        limit fails
@@ -157,8 +159,9 @@ state, so a mismatch names the unit that produced it.
      - Curve interpolation, crossfade blend, T and C scaling
      - Mapped records
    * - Scheduler and checker
-     - Timers, rebase, interleaver with the catch-up of every selected channel, code clamp under the
-       ceiling sampled when the interleaver starts, checker, ramp and lockout, hold-off
+     - Frame input with the dropped id, timers, rebase, interleaver with the catch-up of every selected
+       channel, code clamp under the ceiling sampled when the interleaver starts, checker, ramp and
+       lockout, hold-off
      - Pulse records on the handoff to wci_link, violation events
    * - Link
      - Slot decision, keepalive count, sequence, restart, hop, fault skip
@@ -967,8 +970,8 @@ Tests
      - The activity workload with the acoustic output on through a compressive table, 40 ms window
    * - aco-small
      - Small build. The ACO blocks written, committed and read back, gain table entries 0, 1, 31 and 32
-       written and read with PSLVERR, ACO_STATUS read as zero before and after 14 ms of speech, and both
-       pins low at every tick
+       written and read, each ending with PSLVERR after exactly one wait state, ACO_STATUS read as zero
+       before and after 14 ms of speech, and both pins low at every tick
 
 Every test compares every tick bit-exactly. The measurements of each test are listed below. A
 measurement fails the test when its case is not reached.
