@@ -34,7 +34,7 @@ the printed report (``summary.txt``). The script fails without a result when a t
 no data file listed for it in the Makefile or did not run in the last ``make test``. It also fails when a
 passing test left no data file or a unit data file is older than the top-level runs of the last
 ``make test``. A line of a data file that cannot be parsed fails it, and so does an exclusion that has no
-reason, names a missing file or matches no coverage point.
+reason, names a missing file, quotes text that differs from its lines or matches no coverage point.
 
 The gates-open runs (``test-gates-<name>``) are left out of the merge, because their unit clocks are
 forced on, which the product never does. A failing test is left out of the merge and named in the
