@@ -162,6 +162,11 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | The acoustic delay is measured against a model run with the onset word set to zero, not from the pins alone | The first bit that flips on `rcv_data_o` comes up to 20 ticks after the first tick that the onset affects, so the pins alone cannot time it exactly |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
+| No top-level test places the first pulse after a reset near the 232-tick bound of the hold-off | In every test with a reset the first pulse after it starts at least 4,224 ticks after the end of the last pulse before it (test-top-dr5-reset-hop4). The implant model checks the bound on every pair of pulses across a reset, and a bench that calls its pulse check directly, which is not kept, saw it fail at 231 ticks and pass at 232 |
+| Of the three events at which wci_stim forgets a dropped id, only the discard of the late frame is reached | test-top-dr2-drop discards its dropped frame when it completes. No test takes a frame between a drop and the completion of the dropped frame, or reuses an id 256 frames after a drop, so the forgetting at the next take and at a frame with another id is only in the reference model |
+| The one wait state of region 0x6 in the small build is checked only in test-top-aco-small | It is the only small-build test that accesses the region |
+| The wci_link unit test places the change of an impedance word only to within one cycle | The specification gives the ack cycle of a table read but not the cycle whose word it returns. The fault bits, the compliance flags and both events are checked to the cycle. The top-level tests compare the telemetry results within 64 cycles |
+| The wci_bil unit test times a decision output only when its value changes, and the holdover, the loss of lock and the fine requests only to the next tick | A repeated peer record or an unchanged phase error leaves nothing to time, and the specification gives no cycle for the changes made at a slot |
 | No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Washoe-CI interface specification, section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
 | Under the planted record-FIFO fault, stim-worst-frame passes and the implant model reports no rule break | The checker replaces every repeated record by one without a pulse, so no overlap reaches the link, and e2e-hop16 fails on the fault through the checker and the model comparison. The worst frame was not seen to pop the FIFO with two records queued (Mutation testing, section Planted fault) |
 | The full 0.5 s activity run is outside `make test` | It takes about 8 minutes of CPU time. The suite measures 80 ms of the same workload |
@@ -177,7 +182,7 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | Coverage counts both builds together | A line reached only in the large build counts as covered for the small build too (Code coverage, section Not measured) |
 | The first two mutant draws were run before they were committed | The first runs began 86 s before the table of the first draw was committed, and the rows of the second draw were run before their commit. Neither table was changed between its writing and its commit |
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
-| Recovery and removal checks and the single-cycle paths from the synchronized reset are not timed before placement | They depend on the reset buffer tree, so they are timed exactly only in a layout |
+| Recovery and removal checks are timed only in the unit layouts, against the input delay of a unit's `rst_ni` | The block is laid out unit by unit, so the route of the synchronized reset from `wci_reset_sync` to the units is never placed. Each unit layout gives it at most 4.7 ns (30 % of the period) and at least 0.2 ns, like every other unit input. `make synth` times the data paths from the synchronizer flop with the reset nets buffered only in memory, and no recovery or removal check before placement |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
 | The three 300 ms lock runs and the whole sweep are outside `make test` | Each lock run takes about 16 minutes and the sweep about 10 minutes on three processes. The suite runs lock-hop4 and lock-hop32-10ppm, which need a coarse step and a fine acquisition, and four cases of the sweep (`test-bil-sweep`). `make bil-full` runs the worst cases, and lock-full-hop32 locked in 254 ms against 300 ms |
 | Eight two-processor cases run only in `make bil-full`: lock-hop32, hold-offset, holdover-long-hop32, hop-both-coarse, reset-leader, reset-follower, latency and activity | Each waits for a lock at 30 to 100 ppm or after a step of 120 or 150 cycles, which took 6 to 14 minutes of CPU time each on a binary without coverage (Top-level verification, section Suite schedule). `make test` runs each in a shorter scene of its own that checks the same rules: a drift of 10 to 25 ppm, a step of 20 or 30 cycles, and for activity a window of 40 ms instead of 80 ms |
