@@ -144,9 +144,9 @@ every unit and top-level test.
 Results
 =======
 
-The figures below come from ``make coverage`` in the ``.ci/run`` of a clean clone at 7605fa3, after its
-``make test``, in which all 99 tests passed (14 unit tests, 57 top-level tests, 5 gates-open
-comparisons, 20 two-processor tests and three model tests, which leave no data file). The merge read 177
+The figures below come from ``make coverage`` in the ``.ci/run`` of a clean clone at e5374c9, after its
+``make test``, in which all 100 tests passed (14 unit tests, 57 top-level tests, 6 gates-open
+comparisons, 20 two-processor tests and three model tests, which leave no data file). The merge read 179
 data files.
 
 .. list-table::
@@ -158,9 +158,9 @@ data files.
      - Branches
      - Branch coverage
    * - aco
-     - 330 / 331
+     - 337 / 338
      - 99.7%
-     - 122 / 124
+     - 124 / 126
      - 98.4%
    * - arb
      - 158 / 158
@@ -183,10 +183,10 @@ data files.
      - 100 / 100
      - 100.0%
    * - fe
-     - 167 / 171
-     - 97.7%
-     - 56 / 56
-     - 100.0%
+     - 164 / 168
+     - 97.6%
+     - 54 / 56
+     - 96.4%
    * - feat
      - 144 / 147
      - 98.0%
@@ -238,10 +238,10 @@ data files.
      - 48 / 48
      - 100.0%
    * - All of ``rtl/``
-     - 3,880 / 3,899
+     - 3,884 / 3,903
      - 99.5%
-     - 1,228 / 1,242
-     - 98.9%
+     - 1,228 / 1,244
+     - 98.7%
 
 Eight lines were excluded, and the overload cover point of wci_aco. Both targets are met for the RTL as a whole
 and for every unit on its own.
@@ -277,7 +277,7 @@ The lines that were not reached:
    * - ``rtl/env/wci_env_log.sv``
      - 196 to 197
    * - ``rtl/fe/wci_fe.sv``
-     - 242 to 245
+     - 241 to 244
    * - ``rtl/feat/wci_feat.sv``
      - 44 to 45, 47
    * - ``rtl/fft/wci_fft_window_rom.sv``
