@@ -401,7 +401,8 @@ Units alone
 -----------
 
 Each unit was also synthesized alone with ``make synth SYN_TOP=wci_<unit>``, under the port budget given
-in the constraints. Every path class meets timing. The slacks are in ns at the slow corner. The input path
+in the constraints before the ``rst_ni`` of a unit was timed, so no row has a path from ``rst_ni``. Every
+path class meets timing. The slacks are in ns at the slow corner. The input path
 of ``wci_ctl`` is the back-telemetry pin under its 5 ns limit. The rows of ``wci_pdm``, ``wci_fe``,
 ``wci_map``, ``wci_env``, ``wci_fft``, ``wci_feat``, ``wci_stim`` and ``wci_bil`` come from ``make synth
 SYN_TOP=wci_<unit>``, and the rows of ``wci_ctl``, ``wci_tree``, ``wci_arb``, ``wci_sel`` and ``wci_link``
@@ -1346,4 +1347,5 @@ The following steps were not run:
 * KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.
 * ``syn/report.tcl`` on the synthesis step of the layouts of ``wci_ctl``, ``wci_sel``, ``wci_stim`` and
   ``wci_fe`` on the current RTL, and ``make synth SYN_TOP=wci_<unit>`` for these units. Their rows under
-  Units alone are older than the RTL (Units alone).
+  Units alone are older than the RTL (Units alone). No row under Units alone was taken with ``rst_ni``
+  timed.
