@@ -111,7 +111,7 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 100 of 100 passed in the last `.ci/run` on a clean clone, at cd312f9 (14 unit tests, 57 top-level tests, 6 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 100 of 100 passed in the last `.ci/run` on a clean clone, at e5374c9 (14 unit tests, 57 top-level tests, 6 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles at +50 ppm and 3,826 cycles at -25 ppm | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency-25ppm`, `bil-full` (`test-bil-latency`) |
@@ -134,7 +134,7 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the current RTL: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, in runs of 16,017 cycles | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.7 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %), in the last `.ci/run` on a clean clone | `coverage` |
-| Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in the `make mutants` of the last `.ci/run` on a clean clone (451 s with eight jobs, each test built without coverage instrumentation) | `mutants` |
+| Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in the `make mutants` of the last `.ci/run` on a clean clone (526 s with eight jobs beside three layouts, each test built without coverage instrumentation) | `mutants` |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) and on the large build (wci_aco_fade: fade gain, fill before fade-in, receiver enable, load and clear) | proved | 7 of 7 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
@@ -147,7 +147,7 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | missed: 2,832 s (47 minutes) at cd312f9, all steps passed, on the 8-core machine with one or two solver processes of other work beside it for most of the run. `make test` took about 35 minutes of it, `make mutants` 10.5 minutes and lint, elab, coverage and formal together about 1.5 minutes. Two attempts were made: the eight two-processor cases that wait for a lock at 30 to 100 ppm moved to `make bil-full` with shorter scenes of their own in `make test`, and then nine more two-processor tests were ended soon after their last checked event and the mutant tests were built without coverage instrumentation. The runs of `make test` still add up to about 10,500 s of CPU time (Top-level verification, section Suite schedule), and the longest of them take 9 to 10 minutes | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | missed: 2,832 s (47 minutes) at cd312f9, all steps passed, on the 8-core machine with one or two solver processes of other work beside it for most of the run, the best figure. `make test` took about 35 minutes of it, `make mutants` 10.5 minutes and lint, elab, coverage and formal together about 1.5 minutes. The last run, at e5374c9, passed in 5,740 s beside three layouts of 2 or 3 threads each, which were stopped for 22 minutes of it. Two attempts were made: the eight two-processor cases that wait for a lock at 30 to 100 ppm moved to `make bil-full` with shorter scenes of their own in `make test`, and then nine more two-processor tests were ended soon after their last checked event and the mutant tests were built without coverage instrumentation. The runs of `make test` still add up to about 10,500 s of CPU time (Top-level verification, section Suite schedule), and the longest of them take 9 to 10 minutes | `.ci/run` |
 
 ## Known issues
 
