@@ -538,47 +538,22 @@ The block is past 40,000 cells, so it is laid out unit by unit with ``make pnr``
 ``syn/config.mk`` and ``syn/constraint.sdc``. The paths between units are timed only by ``make synth``
 of the whole block.
 
-Every layout is made with ``make pnr-unit SYN_TOP=wci_<unit>`` (``SYN_BUILD=small`` for the small
-build) and checked with ``make pnr-report``. Every layout in the tables below uses ``syn/make_tracks.tcl``.
-They were made three at a time with two to four threads each, in several copies of the repository:
+Every layout is made with ``make pnr-<build>-<unit>``, which runs ``make pnr-unit`` and ``make
+pnr-report``, and every layout uses ``syn/make_tracks.tcl``. The layouts below ran three at a time with
+``NUM_CORES`` of 2 or 3 each, in one copy of the repository checked out at 80503f1, where each unit times
+its ``rst_ni`` like its other inputs (Constraints). The ``rtl/`` folder, ``syn/config.mk``,
+``syn/constraint.sdc`` and the scripts that the flow sources are the same there as in the current tree.
+``make pnr-report`` was run on every finished layout with the ``syn/pnr_report.tcl`` of the current tree.
 
-* The layouts of ``wci_aco`` and of ``wci_fe`` of both builds ran side by side with ``make
-  pnr-<build>-<unit> NUM_CORES=2`` in one copy checked out at a2186c3, whose ``rtl/`` and ``syn/``
-  folders equal those of the current tree.
-* The layouts of ``wci_ctl`` of both builds ran side by side with ``make pnr-<build>-<unit>
-  NUM_CORES=2`` in one copy checked out at a5fcebd, which has the registers of the acoustic output in
-  ``wci_ctl``. Since then the ``rtl/`` folders of the unit and of the library modules it uses have not
-  changed, and the package has only gained the state type of wci_aco, so these layouts stand for the
-  current RTL.
-* The layout of ``wci_bil`` ran with ``make pnr-large-bil NUM_CORES=2`` in a copy at b663a56, whose
-  ``rtl/bil`` folder equals the current one.
-* The layouts of ``wci_sel`` and ``wci_stim`` ran with ``make pnr-<build>-<unit> NUM_CORES=2`` in one
-  copy, checked out at f853d93 for both ``wci_stim`` layouts, at b124603 for the large-build ``wci_sel``
-  and at 438290c for the small-build ``wci_sel``. At these commits the ``rtl/`` and ``syn/`` folders
-  differ from the current tree only in ``wci_bil``, in ``wci_ctl`` and its timebase, in the strobe
-  synchronizer ``rtl/lib/wci_strobe_sync.sv`` and its entry in ``rtl/wci_common.f``, in the reset gains
-  of the bil types and in the list of kept units for the synthesis of the whole block. ``wci_stim`` and
-  ``wci_sel`` instantiate none of these modules, and the reset gains are used only by ``wci_ctl``, so
-  their layouts stand for the current RTL.
-* The large-build ``wci_tree``, ``wci_map``, ``wci_env`` and ``wci_feat`` ran in a copy whose ``rtl/``
-  folder differs from the release only in the files of ``wci_stim`` (``rtl/stim``, its types in the
-  package and its entries in ``rtl/wci_common.f``), which these units do not instantiate.
-* The small-build ``wci_pdm`` and ``wci_feat`` ran in copies whose ``rtl/`` folder differs from the
-  release only in the register of the effective period in ``wci_stim``.
-* The small-build ``wci_env`` and ``wci_arb`` of both builds ran in a copy whose ``rtl/`` and ``syn/``
-  folders equal those of the release.
-* The small-build ``wci_map`` and ``wci_tree``, the large-build ``wci_fft``, ``wci_pdm`` and
-  ``wci_link`` and the small-build ``wci_link`` ran in a copy whose ``rtl/`` and ``syn/`` folders equal
-  those of the release, and whose ``Makefile`` differs from it only in the targets of ``make test`` and
-  ``make mutants``.
+The layouts of ``wci_ctl``, ``wci_env``, ``wci_feat``, ``wci_tree`` and ``wci_aco`` of the large build and
+``wci_ctl``, ``wci_stim``, ``wci_map`` and ``wci_tree`` of the small build have not been made again since
+the reset of a unit is timed. Their rows give the figures of their last layouts on the current RTL of the
+unit, which passed the report of that time with the reset as a false path. These layouts have no recovery or
+removal check and do not meet the sign-off criterion.
 
-The RTL of ``wci_link`` has not changed since the release, so its layouts stand for the current RTL. No
-layout in the tables below was stopped or continued.
-
-``make synth SYN_TOP=wci_fft SYN_BUILD=small`` on the RTL of the release writes the same netlist and
-constraints, byte for byte, as the synthesis step of the large-build layout of ``wci_fft``, so that
-layout serves the small build as well. The same holds for ``wci_bil`` at b663a56, where ``1_2_yosys.v``
-of ``make synth SYN_TOP=wci_bil SYN_BUILD=small`` is equal to that of the synthesis step of the layout.
+``make synth SYN_TOP=wci_fft SYN_BUILD=small`` and ``make synth SYN_TOP=wci_bil SYN_BUILD=small`` at 80503f1
+write the same ``1_2_yosys.v`` and ``1_synth.sdc``, byte for byte, as the synthesis step of the
+large-build layouts of these units, so those layouts serve the small build as well.
 
 Large build
 ~~~~~~~~~~~
@@ -591,91 +566,121 @@ Large build
      - Die area (µm²)
      - Setup slack slow / fast (ns)
      - Hold slack slow / fast (ns)
+     - Recovery slack slow / fast (ns)
+     - Removal slack slow / fast (ns)
      - ``make pnr-report``
    * - ``wci_fft`` (two SRAM macros)
-     - 20,636
+     - 20,655
      - 1,354,550
-     - +2.501 / +4.595
-     - +0.462 / +0.191
+     - +2.585 / +4.644
+     - +0.456 / +0.189
+     - +8.548 / +9.948
+     - +1.119 / +0.433
      - pass
    * - ``wci_pdm``
-     - 17,484
+     - 17,500
      - 810,513
-     - +3.971 / +5.174
-     - +0.369 / +0.154
+     - +3.947 / +5.165
+     - +0.344 / +0.149
+     - +7.473 / +9.498
+     - +0.572 / +0.294
      - pass
    * - ``wci_link``
-     - 4,039
+     - 4,048
      - 218,346
-     - +3.914 / +5.175
-     - +0.390 / +0.159
+     - +3.938 / +5.184
+     - +0.381 / +0.170
+     - +7.143 / +9.316
+     - +0.701 / +0.389
      - pass
    * - ``wci_arb``
-     - 1,933
+     - 1,934
      - 93,080
-     - +4.508 / +5.388
-     - +0.358 / +0.190
+     - +4.509 / +5.394
+     - +0.259 / +0.194
+     - +8.607 / +9.903
+     - +0.259 / +0.194
      - pass
    * - ``wci_ctl``
      - 14,319
      - 705,130
      - +2.846 / +5.208
      - +0.329 / +0.183
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
    * - ``wci_fe``
-     - 12,086
+     - 12,105
      - 485,579
-     - +0.811 / +5.784
-     - +0.465 / +0.188
+     - +0.945 / +5.754
+     - +0.466 / +0.192
+     - +6.880 / +9.198
+     - +0.798 / +0.415
      - pass
    * - ``wci_sel``
-     - 12,749
+     - 12,756
      - 609,641
-     - +2.812 / +4.685
-     - +0.468 / +0.191
+     - +3.392 / +4.942
+     - +0.465 / +0.192
+     - +6.775 / +9.193
+     - +1.109 / +0.446
      - pass
    * - ``wci_env``
      - 24,970
      - 1,160,740
      - +2.209 / +4.572
      - +0.465 / +0.184
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
    * - ``wci_feat``
      - 15,720
      - 636,620
      - +2.297 / +5.243
      - +0.470 / +0.194
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
    * - ``wci_tree`` (8 SRAM macros)
      - 11,055
      - 2,384,510
      - +0.317 / +4.963
      - +0.368 / +0.152
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
    * - ``wci_map``
-     - 21,149
+     - 21,075
      - 1,303,460
-     - +2.934 / +4.885
-     - +0.455 / +0.187
+     - +3.342 / +4.919
+     - +0.455 / +0.190
+     - +5.661 / +8.758
+     - +1.271 / +0.590
      - pass
    * - ``wci_stim``
-     - 26,792
+     - 26,771
      - 1,330,680
-     - +2.156 / +4.467
-     - +0.464 / +0.189
+     - +2.245 / +4.501
+     - +0.458 / +0.187
+     - +4.972 / +8.491
+     - +1.617 / +0.714
      - pass
    * - ``wci_bil``
-     - 5,114
+     - 5,110
      - 204,263
-     - +2.674 / +5.330
-     - +0.370 / +0.149
+     - +3.186 / +5.361
+     - +0.355 / +0.138
+     - +7.720 / +9.537
+     - +0.824 / +0.430
      - pass
    * - ``wci_aco`` (one SRAM macro)
      - 16,459
      - 783,597
      - +3.162 / +4.853
      - +0.468 / +0.193
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
 
 Small build
 ~~~~~~~~~~~
@@ -688,176 +693,232 @@ Small build
      - Die area (µm²)
      - Setup slack slow / fast (ns)
      - Hold slack slow / fast (ns)
+     - Recovery slack slow / fast (ns)
+     - Removal slack slow / fast (ns)
      - ``make pnr-report``
    * - ``wci_fft`` (two SRAM macros)
-     - 20,636
+     - 20,655
      - 1,354,550
-     - +2.501 / +4.595
-     - +0.462 / +0.191
-     - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_fft SYN_BUILD=small``)
+     - +2.585 / +4.644
+     - +0.456 / +0.189
+     - +8.548 / +9.948
+     - +1.119 / +0.433
+     - pass, the large-build layout
    * - ``wci_arb``
-     - 1,890
+     - 1,891
      - 90,003
-     - +4.176 / +5.274
-     - +0.285 / +0.191
+     - +3.998 / +5.196
+     - +0.336 / +0.192
+     - +7.566 / +9.467
+     - +0.670 / +0.381
      - pass
    * - ``wci_link``
-     - 3,457
+     - 3,454
      - 190,336
-     - +3.630 / +5.055
-     - +0.384 / +0.152
+     - +3.596 / +5.035
+     - +0.326 / +0.159
+     - +7.380 / +9.400
+     - +0.800 / +0.423
      - pass
    * - ``wci_pdm``
-     - 10,415
+     - 10,428
      - 477,889
-     - +4.807 / +5.523
-     - +0.399 / +0.172
+     - +4.740 / +5.499
+     - +0.457 / +0.186
+     - +6.856 / +9.209
+     - +0.524 / +0.296
      - pass
    * - ``wci_fe``
-     - 7,977
+     - 7,967
      - 324,826
-     - +1.716 / +5.758
-     - +0.407 / +0.185
+     - +1.901 / +5.764
+     - +0.417 / +0.168
+     - +7.754 / +9.581
+     - +0.417 / +0.247
      - pass
    * - ``wci_sel``
-     - 11,867
+     - 11,917
      - 573,526
-     - +4.184 / +5.274
-     - +0.462 / +0.192
+     - +3.390 / +5.177
+     - +0.385 / +0.193
+     - +6.858 / +9.238
+     - +0.900 / +0.409
      - pass
    * - ``wci_ctl``
      - 13,999
      - 699,256
      - +1.315 / +5.168
      - +0.228 / +0.161
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
    * - ``wci_feat``
-     - 12,669
+     - 12,665
      - 518,054
-     - +2.537 / +5.148
-     - +0.469 / +0.194
+     - +2.714 / +5.097
+     - +0.470 / +0.194
+     - +5.371 / +8.632
+     - +1.237 / +0.560
      - pass
    * - ``wci_env``
-     - 24,528
+     - 24,556
      - 1,116,470
-     - +2.419 / +4.981
-     - +0.461 / +0.190
+     - +2.063 / +4.688
+     - +0.467 / +0.190
+     - +4.281 / +8.256
+     - +1.386 / +0.595
      - pass
    * - ``wci_stim``
      - 19,773
      - 880,473
      - +2.256 / +4.504
      - +0.452 / +0.192
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
    * - ``wci_map``
      - 13,868
      - 824,337
      - +3.566 / +5.033
      - +0.402 / +0.192
-     - pass
-   * - ``wci_tree``
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
+   * - ``wci_tree`` (images in flops)
      - 54,332
      - 2,877,670
      - +1.397 / +5.013
      - +0.478 / +0.196
-     - pass
+     - not timed
+     - not timed
+     - not made again, passed before the reset of a unit was timed
    * - ``wci_bil``
-     - 5,114
+     - 5,110
      - 204,263
-     - +2.674 / +5.330
-     - +0.370 / +0.149
-     - pass, the large-build layout (same netlist by ``make synth SYN_TOP=wci_bil SYN_BUILD=small``)
+     - +3.186 / +5.361
+     - +0.355 / +0.138
+     - +7.720 / +9.537
+     - +0.824 / +0.430
+     - pass, the large-build layout
 
-The layouts of ``wci_ctl`` at cad5797 ran side by side with the layout of ``wci_bil``, the syntheses
-of the whole block and several simulations, at a load average of 7 to 12 on eight cores. Their whole
-flows took about 62 minutes in the large build and 50 minutes in the small build, and that of ``wci_bil``
-22 minutes. The run-time and violation tables below are from the earlier layouts of these units.
+In every layout under the current constraints all nets are routed, the router reports no DRC violation,
+every endpoint is constrained, and the total negative slack is 0 at both corners for setup, hold, recovery
+and removal. The least figures are +0.945 ns of setup slack (large-build ``wci_fe``, slow corner), +0.138 ns
+of hold slack (large-build ``wci_bil``, fast corner), +4.281 ns of recovery slack (small-build ``wci_env``,
+slow corner) and +0.194 ns of removal slack (large-build ``wci_arb``, fast corner).
 
-The small-build ``wci_ctl`` at 71efc4f ran beside the large-build ``wci_ctl``, the layout of ``wci_bil``,
-both syntheses of the whole block and the gate-level runs. Its router went through three passes (9,866,
-4,095, 3,676, 70, 0, then 717, 127, 108, 6, 0, then 85, 14, 20, 0), its detailed routing took 62 minutes
-and its whole flow 69 minutes. The small-build ``wci_sel`` was routed while the machine ran a clean-clone
-CI run, the gate-level runs and other simulations beside it (a load average of 15 to 19 on eight cores),
-so its elapsed times are long. It converged in one pass (5,009, 1,849, 1,727, 58, 2, 2, 0), with 63
-minutes of detailed routing and 69 minutes for the whole flow. Both ran with two threads.
-
-The layouts of ``wci_aco`` and of both ``wci_fe`` at a2186c3 ran side by side with two threads each,
-beside both syntheses of the whole block and then the gate-level runs. The whole flow of ``wci_aco`` took
-91 minutes, 79 of them in detailed routing, and those of ``wci_fe`` took 37 minutes in the large build
-and 24 minutes in the small build.
-
-In every passing layout all nets are routed, the router reports no DRC violation, and the total negative
-slack is 0 at both corners. The least setup slack of the layout of ``wci_aco``, +3.162 ns at the slow
-corner, is on the path from the PDM tick strobe in ``tick_i`` through the unit to ``busy_o``, a
-combinational path that keeps 40 % of the period when the unit is laid out alone (Constraints). The routed
-setup slack of ``wci_tree`` at the slow corner is +0.317 ns, the least of all layouts. It had +0.03 ns
-after global routing in an earlier run with the platform's tracks.
-
-The effective period of ``wci_stim`` was registered after a layout of the large-build unit had only
-+0.154 ns of setup slack after global routing, on the path from ``strategy_i`` through the period select
-and the catch-up compare of every channel (Units alone). That run was cut short in its third router
-iteration with about 12,000 violations, and its work folder was not kept, so it could not be continued.
-A layout of the small-build ``wci_stim`` on the RTL before the register passed (20,132 instances, setup
-slack +0.566 / +4.592 ns, hold slack +0.447 / +0.173 ns) and no longer counts.
-
-Both ``wci_stim`` layouts were made again after the coarse step and the wider due and time fields were
-added, and ``wci_ctl`` and ``wci_sel`` after the timebase corrections and the zero-crossing stamps. These
-runs used two threads each, three at a time. Detailed routing of ``wci_stim`` took 136 minutes in the large
-build and 60 minutes in the small build. ``wci_ctl`` of both builds was made once more at 71efc4f, after
-the strobe synchronizers of its pins were taken from one module, and ``wci_bil`` at df38669, after its
-reset values were written once per state block. These three layouts also ran at the same time with two
-threads each. The router reported these violations after each iteration, with a further pass after each
-antenna repair:
+Each layout converged within one run of the flow. The router's violation counts after each iteration
+include the further pass after an antenna repair, which starts again from a few hundred. The elapsed
+times were taken beside the other layouts and the test runs of the same machine.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Violations by iteration
-     - After the antenna repair
-   * - ``wci_stim`` (large)
-     - 20,630, 11,870, 11,850, 538, 2, 0
-     - 393, 70, 70, 1, 1, 0, then 54, 2, 3, 0
-   * - ``wci_stim`` (small)
-     - 12,772, 7,994, 7,024, 197, 0
-     - 322, 78, 82, 0
-   * - ``wci_ctl`` (large)
-     - 10,498, 4,108, 3,593, 138, 7, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0
-     - 1,287, 213, 143, 6, 0, then 187, 15, 14, 0, then 9, 3, 2, 0
-   * - ``wci_sel`` (large)
-     - 5,216, 1,885, 1,763, 34, 1, 1, 0
-     - none
+     - Instances
+     - Threads
+     - Detailed routing (min)
+     - Whole flow (min)
+     - Violations by router iteration
+   * - ``wci_arb`` (large)
+     - 1,934
+     - 2
+     - 2
+     - 4
+     - 617, 227, 220, 5, 0
+   * - ``wci_link`` (large)
+     - 4,048
+     - 3
+     - 3
+     - 5
+     - 1,132, 304, 250, 0
    * - ``wci_bil`` (large)
-     - 2,101, 870, 847, 22, 9, 9, 2, 2, 2, 2, 2, 2, 0
-     - none
+     - 5,110
+     - 2
+     - 8
+     - 11
+     - 2,060, 950, 754, 1, 0
+   * - ``wci_fe`` (large)
+     - 12,105
+     - 3
+     - 14
+     - 18
+     - 4,471, 1,742, 1,764, 71, 0, 22, 2, 2, 0
+   * - ``wci_sel`` (large)
+     - 12,756
+     - 3
+     - 12
+     - 19
+     - 4,804, 1,909, 1,568, 58, 0
+   * - ``wci_pdm`` (large)
+     - 17,500
+     - 2
+     - 17
+     - 24
+     - 4,903, 1,540, 1,272, 3, 0
+   * - ``wci_fft`` (large)
+     - 20,655
+     - 3
+     - 27
+     - 35
+     - 10,376, 3,292, 2,775, 51, 0, 447, 28, 12, 0
+   * - ``wci_map`` (large)
+     - 21,075
+     - 3
+     - 73
+     - 84
+     - 18,403, 6,013, 5,457, 288, 25, 0, 509, 45, 32, 0, 71, 23, 30, 0
+   * - ``wci_stim`` (large)
+     - 26,771
+     - 2
+     - 101
+     - 112
+     - 22,203, 13,414, 12,632, 668, 2, 0, 578, 71, 27, 0
+   * - ``wci_arb`` (small)
+     - 1,891
+     - 3
+     - 2
+     - 3
+     - 659, 216, 176, 4, 0
+   * - ``wci_link`` (small)
+     - 3,454
+     - 2
+     - 3
+     - 4
+     - 1,005, 247, 196, 0
+   * - ``wci_fe`` (small)
+     - 7,967
+     - 2
+     - 10
+     - 13
+     - 2,972, 1,099, 1,136, 33, 0
+   * - ``wci_pdm`` (small)
+     - 10,428
+     - 3
+     - 10
+     - 14
+     - 3,001, 1,060, 1,035, 24, 0, 20, 2, 0
+   * - ``wci_sel`` (small)
+     - 11,917
+     - 2
+     - 21
+     - 26
+     - 4,988, 1,882, 1,737, 32, 0, 87, 3, 6, 0
+   * - ``wci_feat`` (small)
+     - 12,665
+     - 3
+     - 13
+     - 18
+     - 4,767, 2,307, 2,226, 56, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0
    * - ``wci_env`` (small)
-     - 9,839, 3,637, 3,000, 52, 2, 1, 1, 0
-     - 272, 21, 27, 0
-   * - ``wci_map`` (small)
-     - 9,528, 2,850, 2,629, 69, 0
-     - 140, 6, 9, 0
-   * - ``wci_tree`` (small)
-     - 43,689, 16,668, 14,822, 575, 65, 2, 2, 0
-     - 2,299, 304, 234, 6, 0, then 89, 11, 8, 0
+     - 24,556
+     - 3
+     - 30
+     - 39
+     - 10,099, 3,794, 3,313, 57, 2, 0, 164, 22, 20, 0
 
-An earlier pair of small-build ``wci_map`` and ``wci_tree`` layouts was stopped in detailed routing,
-and its work folders were not kept, so both were made again from the start. The small-build ``wci_tree``
-keeps its images in flops and is the largest unit (54,332 instances). Its detailed routing took 83
-minutes with four threads, beside the small-build ``wci_map`` and later two layouts of the large build
-and a test run, and its whole flow 101 minutes. The large-build ``wci_fft``, ``wci_pdm``, ``wci_link``,
-``wci_ctl``, ``wci_fe`` and ``wci_sel`` and the small-build ``wci_link`` were first laid out with the
-platform's tracks and were made again with ``syn/make_tracks.tcl`` on the RTL of the release. The
-large-build ``wci_sel`` was then made a third time at b124603, the large-build ``wci_ctl`` a third
-time at 438290c and a fourth time at 71efc4f, and the large-build ``wci_fe`` again at a5fcebd and at
-a2186c3.
-
-Before ``syn/make_tracks.tcl``, the detailed router started from many violations for the size of the
-units, although global routing used less than a fifth of the Metal2 to Metal5 tracks. After its first
-iteration it reported 1,069 violations for ``wci_arb`` (1,937 instances) and about 10,000 to 16,000 for
-the units of 15,000 to 25,000 instances, nearly all Metal2 spacing and shorts next to cell pins. With four
-layouts at a time on eight cores, detailed routing of ``wci_ctl``, ``wci_fe`` and ``wci_sel`` took 85 to
-112 minutes each from their global routing. With the change below the same three units, on the RTL of
-the release, routed in 15 to 36 minutes with two threads each.
+The layouts of ``wci_map`` and ``wci_stim`` of the large build were stopped for 22 minutes during detailed
+routing while the test suite ran, and their times above leave that pause out.
 
 Routing tracks
 ~~~~~~~~~~~~~~
@@ -1020,148 +1081,8 @@ pins and the macro grid, neither of which applies to a unit without macros. The 
 remove timing exceptions and change no geometry.
 
 Units with SRAM macros and the units of 10,000 or more instances were not part of this comparison. Their
-first layouts with ``syn/make_tracks.tcl`` are the check that the change holds for them. They still start
-the detailed router from thousands of violations (about 5,700 after the first iteration for ``wci_tree``
-and 14,400 for ``wci_map``), but every one of them that has finished converged within one run, three
-layouts at a time with two to four threads each.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Instances
-     - Detailed routing, elapsed
-     - Whole flow, elapsed
-   * - ``wci_tree`` (large, 8 SRAM macros)
-     - 11,055
-     - 30 min
-     - 36 min
-   * - ``wci_feat`` (large)
-     - 15,720
-     - 38 min
-     - 47 min
-   * - ``wci_env`` (large)
-     - 24,970
-     - 56 min
-     - 67 min
-   * - ``wci_map`` (large)
-     - 21,149
-     - 84 min
-     - 93 min
-   * - ``wci_pdm`` (small)
-     - 10,415
-     - 14 min
-     - 19 min
-   * - ``wci_fe`` (small)
-     - 7,937
-     - 15 min
-     - 19 min
-   * - ``wci_env`` (small)
-     - 24,528
-     - 98 min
-     - 121 min
-   * - ``wci_map`` (small)
-     - 13,868
-     - 26 min
-     - 31 min
-   * - ``wci_tree`` (small, images in flops)
-     - 54,332
-     - 83 min
-     - 101 min
-   * - ``wci_link`` (large)
-     - 4,039
-     - 3 min
-     - 5 min
-   * - ``wci_link`` (small)
-     - 3,457
-     - 3 min
-     - 4 min
-   * - ``wci_ctl`` (large)
-     - 11,073
-     - 73 min
-     - 80 min
-   * - ``wci_ctl`` (small)
-     - 11,044
-     - 62 min
-     - 69 min
-   * - ``wci_fe`` (large)
-     - 11,934
-     - 15 min
-     - 20 min
-   * - ``wci_pdm`` (large)
-     - 17,484
-     - 23 min
-     - 29 min
-   * - ``wci_fft`` (large, 2 SRAM macros)
-     - 20,636
-     - 32 min
-     - 40 min
-   * - ``wci_sel`` (large)
-     - 12,749
-     - 21 min
-     - 27 min
-   * - ``wci_bil`` (large)
-     - 4,698
-     - 22 min
-     - 27 min
-   * - ``wci_stim`` (small)
-     - 19,773
-     - 60 min
-     - 67 min
-   * - ``wci_stim`` (large)
-     - 26,792
-     - 136 min
-     - 154 min
-
-The small-build ``wci_env`` ran beside a test run of the whole suite, which slowed it.
-
-The violations after the first iteration were compared with the wire that the router laid in it, both
-taken from the router logs of the layouts in the tables above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Instances
-     - Wire after iteration 0 (mm)
-     - Violations after iteration 0
-     - Violations per mm
-   * - ``wci_stim`` (large)
-     - 26,792
-     - 1,276
-     - 20,630
-     - 16.2
-   * - ``wci_stim`` (small)
-     - 19,773
-     - 846
-     - 12,772
-     - 15.1
-   * - ``wci_ctl`` (large)
-     - 11,073
-     - 742
-     - 10,498
-     - 14.2
-   * - ``wci_sel`` (large)
-     - 12,749
-     - 429
-     - 5,216
-     - 12.2
-   * - ``wci_feat`` (small)
-     - 12,669
-     - 383
-     - 4,798
-     - 12.5
-
-``wci_stim`` has the most wire of all units and a usual rate of violations per millimetre. The comparison
-that follows was made on its layouts before the coarse step and was not repeated. Its placement density
-where cells sit (about 0.6, as in every unit), its pins per µm² in the densest bins, its share of cells of
-the smallest drive, its hold buffers, its clock tree and the length of its route guides (1.1 times the
-half-perimeter wire length, as elsewhere) are no worse than those of the other units. About a quarter of
-its half-perimeter wire length lies in nets of 6 to 20 pins longer than 200 µm, mostly buffered nets of the
-scheduler's due times and period, against 8 to 11 % in ``wci_sel`` and ``wci_feat``. These nets add Metal2
-wire over rows dense with pins, where the pin-access vias sit. A lower placement density or cell padding is
-therefore not expected to help. Where the violations lie was not measured, because the router writes no
-report with locations before its fifth iteration.
+layouts with ``syn/make_tracks.tcl`` still start the detailed router from thousands of violations, and
+every one of them converged within one run (Layout).
 
 The incremental global route that follows diode insertion failed on ``wci_fft`` with GRT-0183 (heap
 underflow in the maze router). ``syn/config.mk`` therefore skips the antenna repair after global
