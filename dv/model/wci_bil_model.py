@@ -581,18 +581,19 @@ class Unit:
         steering = (self.role == FOLLOWER and fields["role"] == 0 and fields["hop"] == self.cfg["hop"]
                     and not burst.pending and burst.timestamp is not None)
         self.results.observe("valid", burst, fields)
+        # the state that the count and checks of the slot would have seen, for the scenarios to show which
+        # corner they reached
+        state = None
         if steering and in_slot:
-            # the state that the count and checks of the slot would have seen, for the scenarios to show
-            # which corner they reached
             state = {"locked": self.locked, "count": min(self.missing + 1, COUNT_LIMIT), "freq": self.freq,
                      "integral": self.integral, "interval": self.setting("interval"),
                      "loss_count": self.setting("loss_count"),
                      "sent_locked": self.sent_locked if self.sent_cycle == burst.close_cycle else None}
+        if steering:
             self.steer(burst, decision, note)
+        if state is not None:
             state.update(locked_after=self.locked, coarse=self.pending)
             self.results.observe("slot decision", burst, state)
-        elif steering:
-            self.steer(burst, decision, note)
         self.publish(decision, note)
         return steering
 

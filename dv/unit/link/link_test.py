@@ -175,7 +175,7 @@ def final_lines(model, electrodes, timings=(), answers=None):
     if answers is not None:
         lines += answers.lines
     lines.append(f"Q {model.fault} {model.compliance} {model.failure} {model.seq}")
-    lines += [f"Z {e} {model.impedance[e] | (model.measured[e] << 16)}" for e in range(electrodes)]
+    lines += [f"Z {e} {model.table_word(e)}" for e in range(electrodes)]
     return lines
 
 
