@@ -1,6 +1,7 @@
 package require json
 
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] timing_checks.tcl]
 
 set flow_logs "$::env(WORK_HOME)/logs/$::env(PLATFORM)/$::env(DESIGN_NICKNAME)/$::env(FLOW_VARIANT)"
 set failures {}
@@ -119,22 +120,12 @@ proc fail_missing {names what} {
   }
 }
 
-# outputs and asynchronous pins that switch. check_setup misses an output delay that was removed
-# after the sdc was read, so each output is also looked up among the timed paths of each corner.
-set output_names {}
-foreach port [all_outputs] {
-  lappend output_names {*}[pin_names [switching_pins [list [sta::get_port_pin $port]]]]
-}
+# asynchronous pins that switch
 set async_names [pin_names [switching_pins [all_registers -async_pins]]]
 
 # endpoints without a check or a port delay. Both corners read the same sdc, so one check serves both.
 puts ""
-set constrained [check_setup -verbose -unconstrained_endpoints]
-if {$constrained ni {0 1}} {
-  puts "FAIL check_setup returned \"$constrained\""
-  exit 1
-}
-if {!$constrained} {
+if {![endpoints_constrained]} {
   fail "unconstrained endpoints, listed by check_setup above"
 } else {
   puts "unconstrained endpoints  none"
@@ -204,7 +195,7 @@ foreach scene {slow fast} {
       fail_missing [missing $async_names $async_timed] \
         "asynchronous pins without a $async_check check at the $scene corner"
     }
-    fail_missing [missing $output_names $timed] "output ports without a $check check at the $scene corner"
+    fail_missing [untimed_outputs $delay $scene] "output ports without a $check check at the $scene corner"
     lappend endpoint_counts($check) $count($check)
     if {$worst_overall($delay) eq "" || $worst($check) < $worst_overall($delay)} {
       set worst_overall($delay) $worst($check)

@@ -1,4 +1,5 @@
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] timing_checks.tcl]
 load_design 1_synth.odb 1_synth.sdc
 
 # the reset nets have no buffers before placement, so only data pins are timed on this netlist.
@@ -125,28 +126,15 @@ report_checks -path_delay max -scenes slow -from $reg_clocks -to $reg_data -grou
 # exception on a check that exists, so check_setup does not count those pins.
 puts ""
 set failures {}
-set constrained [check_setup -verbose -unconstrained_endpoints]
-if {$constrained ni {0 1}} {
-  puts "FAIL check_setup returned \"$constrained\""
-  exit 1
-}
-if {!$constrained} {
+if {![endpoints_constrained]} {
   lappend failures "unconstrained endpoints, listed by check_setup above"
 }
 
 # every output port that is not tied off has its setup and hold path
 set untimed {}
 foreach {delay scene} {max slow min fast} {
-  set timed {}
-  foreach path [find_timing_paths -to $outputs -path_delay $delay -scenes $scene \
-      -group_path_count 1000000 -endpoint_path_count 1] {
-    dict set timed [get_full_name [get_property $path endpoint]] 1
-  }
-  foreach port $outputs {
-    set pin [sta::get_port_pin $port]
-    if {[sta::pin_sim_logic_value $pin] ni {0 1} && ![dict exists $timed [get_full_name $pin]]} {
-      lappend untimed "[get_full_name $pin] ($delay)"
-    }
+  foreach name [untimed_outputs $delay $scene] {
+    lappend untimed "$name ($delay)"
   }
 }
 if {[llength $untimed] > 0} {
