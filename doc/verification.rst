@@ -262,6 +262,12 @@ comparison and test-specific check passed.
        with a write in the first cycle after the synchronizer releases, both read back. The implant
        keeps the pulses it holds across each reset
      - Reset under traffic, first access after reset
+   * - reset-holdoff
+     - large
+     - One channel at hop 32 with the longest pulse, reset as the second frame out of the hold-off ends,
+       hop 31 after it. The first pulse after the reset must start at the time the model gives, at least
+       232 ticks and less than 233 ticks after the end of the last pulse before it (see Corner cases)
+     - Hold-off after reset at its bound
    * - dr1-in-phase-hop4
      - large
      - Hop 4, n = 12, every channel due at the window start. Requires full windows of ceil(P / S)
@@ -496,6 +502,34 @@ from the host log, and each test fails when its case is not reached.
        first transfer after each release is a register write, either already on the bus when
        ``rst_ni`` rises or started in the first cycle, and it must complete without error two cycles
        after the release
+   * - First pulse after a reset at the bound of the hold-off
+     - reset-holdoff
+     - The first pulse after the release starts 232 ticks and 5 cycles after the end of the last pulse
+       before the reset, as derived below. The check reports the same distance for reset, reset-small
+       and dr5-reset-hop4
+
+The hold-off leaves at least 232 ticks between the end of a pulse sent before a reset and the first pulse
+after it (Washoe-CI interface specification, section Frames, drops and keepalives). After a release the
+slot of boundary period p lies at tick 125 p + 91, and the epoch of its frame at tick 125 (p + h) + 91,
+where p + h is the next boundary period. The first boundary period is 7, so the earliest epoch with
+n + P >= 8,700 lies at tick 125 x 69 + 91 = 8,716, reached at hop 31 with boundaries in periods 7, 38 and
+69. Before the reset a frame at hop 32 ends its last pulse at most 2 x 4,000 - 1 + 573 = 8,572 ticks
+after its slot (offset 3,999, W = 255, G = 63), and it takes at least 88 ticks on the wire, with one
+record, before a reset can fall without cutting it. The distance is therefore at least 88 + 8,716 - 8,572
+= 232 ticks, and it equals 232 only for a frame of one record at offset 3,999, a release as that frame
+ends and a first pulse at offset 0 in the frame at the earliest epoch.
+
+reset-holdoff drives channel 0 alone, on electrode 0 with the other electrodes masked and the base level
+at 0, at a period of 3,999.5 ticks. The first frame out of the hold-off then holds pulses at offsets 0
+and 3,999, and the next frame a single pulse at 3,999. ``rst_ni`` falls in the first cycle after the last
+bit of that frame and stays low for one cycle, and the synchronizer releases three cycles after it rises,
+so the release comes 5 cycles after the frame ends. After it the hop is 31, and channel 0 pulses at its
+stagger of 0 in the frame at the epoch of tick 8,716. The expected distance is 7,429 cycles. The check
+takes the pulses from the link log and from the scheduler model, requires both to give the same last end
+and first start for the reset, requires every model frame's slot 2,400 cycles after its boundary, and
+fails below 232 ticks (the implant model fails there as well) or at 233 ticks or more, when the test no
+longer reaches its case. The run lasts 571,656 cycles (8.9 ms) and leaves out the decimator check, which
+needs 200 sample periods before the first reset.
 
 Random configurations
 ---------------------
@@ -2375,14 +2409,16 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
        (33), stim-backlog (33), aco-small (32), stim-worst-frame-small (32), test-pdm (32), test-sel (29),
        test-arb (29), test-fft (28)
    * - Below 20 s
-     - test-bil-model (19), test-bil-sweep (19), stim-clear-ramp (17), irq-fft-overflow (16),
-       stim-worst-frame (15), stim-kept-interval (15), stim-hop-change (14), irq-image-error (7)
+     - test-bil-model (19), test-bil-sweep (19), reset-holdoff (17), stim-clear-ramp (17),
+       irq-fft-overflow (16), stim-worst-frame (15), stim-kept-interval (15), stim-hop-change (14),
+       irq-image-error (7)
 
 The times of test-ctl, test-sel and test-stim above were measured before their cases of bilateral
 synchronization were added and have not been measured since. The acoustic output runs were measured
 later in the same way, two at a time, at a load average of about 7 to 8, and the other runs have not
 been measured again with wci_aco in the large build. aco-tone-gates-open was measured last, beside
-aco-tone, which took 56 s in that pair, at a load average of about 5.
+aco-tone, which took 56 s in that pair, at a load average of about 5. reset-holdoff was measured alone,
+beside one Verilator build and three layout runs, at a load average of about 11.
 
 With ``make JOBS=2 test-aco``, test-aco took 131 s of CPU time and 122 s of wall time, of which the build
 took about 10 s and the fade_shift scenario, with its fade of 4,096 samples, about 30 s. test-bil and

@@ -2286,9 +2286,94 @@ def check_dwell_flip(checker, results):
     results.expect("testbench", len(model_switches) >= 2, "the token phase switched %d times" % len(model_switches))
 
 
-def check_reset_corner(checker, results):
-    releases = [c for c, tag, f in checker.events if tag == "RST" and f[0] == "1"]
+# Washoe-CI interface specification, section Frames, drops and keepalives
+RESET_GAP_TICKS = 232
+RESET_GAP_MARGIN_TICKS = 1
+
+
+def reset_edges(checker):
     lows = [c for c, tag, f in checker.events if tag == "RST" and f[0] == "0"]
+    releases = [c for c, tag, f in checker.events if tag == "RST" and f[0] == "1"]
+    return lows, releases
+
+
+def frame_pulses(start, hop, records):
+    """Frame end, pulse start and pulse end in cycles for the records (electrode, width, gap, code, offset)
+    of a frame whose first bit is in cycle start."""
+    end = start + 32 * (48 + 40 * len(records))
+    epoch = start + 32 * 125 * hop
+    return [(start, end, epoch + 32 * offset, epoch + 32 * (offset + 2 * width + gap))
+            for _, width, gap, _, offset in records]
+
+
+def link_pulses(checker):
+    pulses = []
+    for start, frame in sorted(checker.frames.items()):
+        pulses += frame_pulses(start, frame["hop"], frame["records"])
+    return pulses
+
+
+def model_pulses(checker):
+    """Pulses of the frames that the scheduler model gives for every take, sent whole from the cycle after
+    the slot. Records skipped for a fault are not taken out."""
+    pulses = []
+    for frame in checker.stim_frames:
+        records = [record[2:] for record in frame["records"] if record[1]]
+        pulses += frame_pulses(frame["take"], frame["hop"], records)
+    return pulses
+
+
+def reset_gaps(pulses, lows, releases):
+    """For every reset with pulses received on both sides: the reset, the latest end of a pulse whose frame
+    ended before the reset fell and the first start of a pulse received after the release, up to the next
+    reset. The reset falls in the cycle before the one logged."""
+    gaps = []
+    for low in lows:
+        release = min((c for c in releases if c > low), default=None)
+        following = min((c for c in lows if c > low), default=None)
+        if release is None:
+            continue
+        before = [p[3] for p in pulses if p[1] < low]
+        after = [p[2] for p in pulses if p[0] > release and (following is None or p[1] < following)]
+        if before and after:
+            gaps.append((low, max(before), min(after)))
+    return gaps
+
+
+def check_reset_holdoff(checker, results):
+    """The first pulse after a reset must start within the margin above the bound, at the model's time."""
+    lows, releases = reset_edges(checker)
+    seen = {gap[0]: gap for gap in reset_gaps(link_pulses(checker), lows, releases)}
+    expected = {gap[0]: gap for gap in reset_gaps(model_pulses(checker), lows, releases)}
+    bound = 32 * RESET_GAP_TICKS
+    limit = bound + 32 * RESET_GAP_MARGIN_TICKS
+    results.expect("testbench", seen, "no reset with received pulses on both sides")
+
+    # the model frames start at the logged slots, so each slot must lie 75 ticks after its boundary
+    boundaries = [c for c, tag, f in checker.events if tag == "TICK" and f[0] == "boundary"]
+    for frame in checker.stim_frames:
+        boundary = max((c for c in boundaries if c < frame["slot"]), default=None)
+        results.expect("timebase", boundary is not None and frame["slot"] == checker.slot_after(boundary),
+                       "slot at %d, boundary at %s" % (frame["slot"], boundary))
+    for low in sorted(set(seen) | set(expected)):
+        results.expect("stim", seen.get(low) == expected.get(low),
+                       "reset at %d: last pulse end and first pulse start %s, model %s" % (
+                           low, seen.get(low, (None,) * 3)[1:], expected.get(low, (None,) * 3)[1:]))
+        if low not in seen:
+            continue
+        _, end, start = seen[low]
+        results.expect("implant", start - end >= bound, "reset at %d: first pulse %d cycles after the last "
+                       "one before it, below %d" % (low, start - end, bound))
+        results.expect("testbench", start - end < limit, "reset at %d: first pulse %d cycles after the last "
+                       "one before it, not below %d, so the test no longer reaches its case" % (
+                           low, start - end, limit))
+        results.figure("reset at %d: the first pulse after it starts %d cycles (%.2f ticks) after the end of the "
+                       "last pulse before it, bound %d ticks, margin %d tick" % (
+                           low, start - end, (start - end) / 32, RESET_GAP_TICKS, RESET_GAP_MARGIN_TICKS))
+
+
+def check_reset_corner(checker, results):
+    lows, releases = reset_edges(checker)
     pulses = []
     for start, frame in sorted(checker.frames.items()):
         # the epoch is one window after the first bit of the frame
@@ -2308,6 +2393,8 @@ def check_reset_corner(checker, results):
         cases.append((low, len(due)))
     results.figure("reset during stimulation: resets at %s with pulses still due at the implant, each followed by a "
                    "transfer decoded in the first cycle after the release" % cases)
+    gaps = [(low, round((start - end) / 32, 2)) for low, end, start in reset_gaps(link_pulses(checker), lows, releases)]
+    results.figure("first pulse after each reset, in ticks after the end of the last pulse before it: %s" % gaps)
 
 
 UNIT_ORDER = ["u_pdm", "u_fe", "u_fft", "u_env", "u_feat", "u_tree", "u_arb", "u_sel", "u_map", "u_stim", "u_link",
@@ -2738,7 +2825,7 @@ def main():
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
                  "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame",
-                 "kept_interval", "clear_take", "gate_writes", "aco", "aco_region"}
+                 "kept_interval", "clear_take", "gate_writes", "aco", "aco_region", "reset_holdoff"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:
@@ -2746,6 +2833,8 @@ def main():
         if "resets" in checks:
             results.expect("resets", stats.get("resets", 0) >= 2, "only %d resets seen" % stats.get("resets", 0))
             check_reset_corner(checker, results)
+        if "reset_holdoff" in checks:
+            check_reset_holdoff(checker, results)
     except Exception as error:  # a crash of the checker is a failure
         import traceback
         traceback.print_exc()

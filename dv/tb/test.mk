@@ -30,6 +30,7 @@ TOP_LIST := \
 	accuracy:large:7000000 \
 	reset:large:7000000 \
 	reset-small:small:7000000 \
+	reset-holdoff:large:700000 \
 	dr1-in-phase-hop4:large:5000000 \
 	dr1-long-phase-hop32:large:7000000 \
 	dr2-drop:large:5000000 \
@@ -251,6 +252,7 @@ SUITE_ORDER := \
 	stim-clear-take \
 	test-bil-model \
 	test-bil-sweep \
+	reset-holdoff \
 	stim-clear-ramp \
 	irq-fft-overflow \
 	stim-worst-frame \

@@ -388,6 +388,38 @@ def t_reset(test):
     test.setup["checks"] += ["chain", "resets"]
 
 
+def single_channel_setup(test, hop, period):
+    # channel 0 alone on electrode 0, with the longest pulse, and a pulse in every frame it is selected in
+    standard_setup(test, hop=hop, width=255, gap=63)
+    electrodes = (1 << test.build.electrode_count) - 1
+    test.field("map", "base_level", 0)
+    test.field("map", "electrode_mask", electrodes & ~1)
+    test.field("stim", "period", period_words(period))
+    for block in ("map", "stim"):
+        test.flush(block)
+    test.commit()
+
+
+def t_reset_holdoff(test):
+    # A period of 3,999.5 ticks puts the pulses of the first frame out of the hold-off at offsets 0 and
+    # 3,999 and the only pulse of the next frame at 3,999. The reset falls as that frame of one record
+    # ends. Hop 31 after it gives the slot grid an epoch at 8,716 ticks, the earliest that the hold-off
+    # lets through, and the first pulse starts there at channel 0's stagger of 0.
+    ctl = test.blocks["ctl"]
+    single_channel_setup(test, 32, 63992)
+    test.audio(speech_mix(test, 0.011, 0.4))
+    test.cmd("wait_tick boundary 3")
+    test.cmd("wait_link 1")
+    test.cmd("wait %d" % (32 * 88))
+    test.mark("reset_after_frame")
+    test.cmd("reset 1 2 %04x %08x" % (ctl.address(0), ctl.word(ctl.set(ctl.reset, "hop", 31), 0)))
+    test.shadow = {name: block.reset for name, block in test.blocks.items()}
+    single_channel_setup(test, 31, 63992)
+    test.cmd("wait_tick slot 3")
+    test.cmd("wait 3000")
+    test.setup["checks"] += ["records", "no_violation", "resets", "reset_holdoff"]
+
+
 def t_small_hop32(test):
     standard_setup(test, hop=32, all_channel=True, width=120, gap=20, min_gap=8)
     test.audio(concat(silence(0.002), speech_mix(test, 0.063, 0.4)))
@@ -1294,6 +1326,7 @@ TESTS = {
     "accuracy": (t_accuracy, 17),
     "reset": (t_reset, 18),
     "reset-small": (t_reset, 19),
+    "reset-holdoff": (t_reset_holdoff, 60),
     "dr1-in-phase-hop4": (t_dr1_in_phase, 21),
     "dr1-long-phase-hop32": (t_dr1_long, 22),
     "dr2-drop": (t_dr2_drop, 23),

@@ -140,6 +140,7 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
 | Early exit never changes a tree path: the bit-serial result equals a full-width compare | never broken | in every top-level test every vote equals the reference model's traversal, whose bit-serial compare is checked against the full-width compare. corner-threshold-equal has frames with every compare equal in all 12 bits on both signs | `test` (`test-top-corner-threshold-equal`) |
 | Reset in mid-traffic, with an access in the first cycle after it ends | passes | reset, reset-small and dr5-reset-hop4 pass. Every reset falls while the implant holds pulses due after it, and the first write completes without error two cycles after the release | `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
+| First pulse after a reset, from the end of the last pulse before it | at least 232 ticks | 232 ticks and 5 cycles in reset-holdoff, which sends a frame of one record at offset 3,999 with the longest pulse at hop 32, releases the reset 5 cycles after that frame ends and pulses at the earliest epoch after the hold-off, 8,716 ticks after the release (Top-level verification, section Corner cases). The other reset tests leave 4,224 ticks (dr5-reset-hop4), 6,370 and 6,994 ticks (reset) and 5,882 and 7,109 ticks (reset-small). Measured in runs of these tests alone, not yet in a clean-clone `.ci/run` | `test-top-reset-holdoff`, `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
 | Forward link bits on the 2 Mb/s grid (32 cycles a bit, or 31 or 33 for the one bit of a sample with a fine correction), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests and of both sides of the two-processor tests | `test` |
 | Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 211 ms at hop 4 and 254 ms at hop 32 on the RTL, and 134 ms at hop 32 with one leader message lost in the middle of the slew (slew-loss-hop32). Over the 288 cases of the sweep at most 211.25 ms at hop 4, 216.5 ms at hop 8, 250 ms at hop 16 and 254 ms at hop 32 | `bil-full`, `bil-sweep` |
@@ -162,7 +163,6 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | The acoustic delay is measured against a model run with the onset word set to zero, not from the pins alone | The first bit that flips on `rcv_data_o` comes up to 20 ticks after the first tick that the onset affects, so the pins alone cannot time it exactly |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
-| No top-level test places the first pulse after a reset near the 232-tick bound of the hold-off | In every test with a reset the first pulse after it starts at least 4,224 ticks after the end of the last pulse before it (test-top-dr5-reset-hop4). The implant model checks the bound on every pair of pulses across a reset, and a bench that calls its pulse check directly, which is not kept, saw it fail at 231 ticks and pass at 232 |
 | Of the three events at which wci_stim forgets a dropped id, only the discard of the late frame is reached | test-top-dr2-drop discards its dropped frame when it completes. No test takes a frame between a drop and the completion of the dropped frame, or reuses an id 256 frames after a drop, so the forgetting at the next take and at a frame with another id is only in the reference model |
 | The one wait state of region 0x6 in the small build is checked only in test-top-aco-small | It is the only small-build test that accesses the region |
 | The wci_link unit test places the change of an impedance word only to within one cycle | The specification gives the ack cycle of a table read but not the cycle whose word it returns. The fault bits, the compliance flags and both events are checked to the cycle. The top-level tests compare the telemetry results within 64 cycles |
