@@ -192,7 +192,7 @@ FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 
 .PHONY: formal $(FORMAL_TARGETS)
-formal: $(FORMAL_TARGETS)
+formal: $(FORMAL_TARGETS) equiv-env
 	@test -n "$(FORMAL_PROOFS)" || { echo "no formal proofs found"; exit 1; }
 
 # every task of a proof must pass, an undecided or timed-out task fails
@@ -204,6 +204,23 @@ $(FORMAL_TARGETS): formal-%:
 	  grep -h "DONE (\|Assert failed\|failed assertion\|unreached\|ERROR" $(BUILD_DIR)/formal/$*.log \
 	    | sed 's/^SBY [0-9:]* //'; \
 	  echo "FAIL $*"; exit 1; \
+	fi
+
+# wci_env as the synthesis frontend reads it, against a copy whose two narrowings of signed products
+# are zero-extending concatenations
+EQUIV_CELL_LIB := $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+
+.PHONY: equiv-env $(addprefix equiv-env-,$(BUILDS))
+equiv-env: $(addprefix equiv-env-,$(BUILDS))
+
+$(addprefix equiv-env-,$(BUILDS)): equiv-env-%:
+	@mkdir -p $(BUILD_DIR)/equiv-env/$*
+	@if TMPDIR=/tmp BUILD=$* WORK=$(BUILD_DIR)/equiv-env/$* CELL_LIB=$(EQUIV_CELL_LIB) \
+	  yosys -q -l $(BUILD_DIR)/equiv-env/$*.log -c syn/equiv_env.tcl > /dev/null 2>&1; then \
+	  grep -h "Equivalence successfully proven" $(BUILD_DIR)/equiv-env/$*.log | sed 's/^ */$*: /'; \
+	else \
+	  grep -h "ERROR\|Unproven" $(BUILD_DIR)/equiv-env/$*.log | head -n 20; \
+	  echo "FAIL equiv-env-$*"; exit 1; \
 	fi
 
 # mutation testing

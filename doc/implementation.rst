@@ -1255,6 +1255,48 @@ read completed with no wait state.
      - 0x00000001
      - pass
 
+Frontend check of wci_env
+=========================
+
+wci_env narrows the squares of the real and imaginary parts and the weighted share of the lower channel
+with a size cast of a part-select (``PowerW'(re_square[PowerW-2:0])`` and
+``ENV_ACC_W'(weighted[WeightedW-2:0])``). The products are signed, but a part-select is unsigned, so the
+language zero-extends both casts. The square of -2^19 sets the selected top bit, and a frontend that
+extended the sign there would make the power term 2^39 too large.
+
+``make equiv-env``, which ``make formal`` runs, shows that the slang frontend reads both casts as the
+language defines them. ``syn/equiv_env.tcl`` writes a copy of ``rtl/env/wci_env.sv`` below
+``$(BUILD_DIR)/equiv-env`` with the two casts written as zero-extending concatenations, and fails when
+either cast is not found exactly once. The unit and the copy are read with the ``read_slang`` options
+and defines of the flow, with the cells of the typical Liberty file as black boxes, so
+``wci_clock_gate`` holds ``sg13g2_lgcp_1`` as in synthesis. Both are flattened and compared with
+``equiv_make``, ``equiv_simple -seq 2`` and ``equiv_status -assert``, and any unproven bit fails the
+target. The check compares the netlists that the frontend writes, before technology mapping.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Result
+     - Time
+   * - large
+     - equal, 6,317 of 6,317 equivalence cells proven
+     - 15.8 s
+   * - small
+     - equal, 6,197 of 6,197 equivalence cells proven
+     - 21.5 s
+
+The times are wall times beside three layouts. The same pair was also proved equal with eqy in both
+builds (sat strategy, 2,098 partitions in the large build), which took 134 s with two jobs and is not
+kept. A copy of the script that writes sign-extending concatenations instead was run by hand on the
+small build and left 20 bits unproven: bit 39 of ``power``, bits 50 to 55 of ``lower_share`` and the
+bits of the sums and of the multiplier operand that depend on them.
+
+A module on its own with the same construct (signed output ports of a submodule, widths from a package
+parameter, two casts added) was read by hand with and without ``--compat=vcs``. ``sat -prove`` showed
+every cast of a part-select equal to its zero-extending concatenation, while the cast of the whole
+signed signal, the control, was sign-extended.
+
 Not run
 =======
 
@@ -1265,7 +1307,8 @@ The following steps were not run:
   delays of a unit laid out alone (Constraints).
 * Gate-level simulation of a routed netlist, and any simulation with cell delays. The gate-level checks
   use the synthesized netlist with zero-delay cell models.
-* KLayout DRC and LVS of the layouts, and an equivalence check of the netlist against the RTL.
+* KLayout DRC and LVS of the layouts, and an equivalence check of the mapped netlist against the RTL.
+  The frontend check of wci_env stops before technology mapping.
 * ``syn/report.tcl`` on the synthesis step of the layouts of ``wci_ctl``, ``wci_sel``, ``wci_stim`` and
   ``wci_fe`` on the current RTL, and ``make synth SYN_TOP=wci_<unit>`` for these units. Their rows under
   Units alone are older than the RTL (Units alone). No row under Units alone was taken with ``rst_ni``

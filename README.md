@@ -76,13 +76,14 @@ accessory stream go in. Forward-link frames of biphasic pulse records for 22 ele
 | `dv/` | Python reference model, top-level testbench, unit testbenches, mutants, formal proofs |
 | `doc/` | Interface specification, architecture, design review, verification and implementation notes |
 | `sw/` | C register header `wci_regs.h` |
-| `syn/` | Constraints, flow configuration, elaboration, lint waivers and the layout report |
+| `syn/` | Constraints, flow configuration, elaboration, the frontend check of wci_env, lint waivers and the layout report |
 
 ## Build and test
 
 The test command is `make lint elab test coverage formal mutants` (what `.ci/run` calls). It needs
 Verilator 5 with `verilator_coverage` and gcc, slang, Yosys with `read_slang`, SymbiYosys with the
-bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy.
+bitwuzla and yices solvers, eqy, Verible and Python 3 with NumPy and SciPy. `make formal` also
+reads the standard-cell Liberty file of the IHP SG13G2 PDK (`PDK_ROOT`, by default `/opt/pdk`).
 
 The release targets run outside CI: `make synth` (the whole block), `make pnr` (the layout of every
 unit of both builds, each checked by `make pnr-report`), `make gl-test` and `make gl-reset` (the synthesized netlist), and
@@ -103,9 +104,8 @@ test passes. 16 of the 25 unit layouts have been made again since each unit time
 and on a locked follower. The specification bounds the record timing of wci_stim over its legal
 settings, and the top-level tests measure the worst cases against those bounds.
 
-The known issues below are limits of the tests, of the measurements and of the sign-off runs, the layouts not yet made again, and one possible
-difference between the synthesized netlist and the RTL of wci_env that was found by reading the RTL and has not been
-checked. None of them is a missing feature or a hang, and no test has shown a loss or corruption of data.
+The known issues below are limits of the tests, of the measurements and of the sign-off runs, and the layouts not yet made again.
+None of them is a missing feature or a hang, and no test has shown a loss or corruption of data.
 
 ## Measured results
 
@@ -135,6 +135,7 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, in runs of 16,017 cycles | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.7 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %), in the last `.ci/run` on a clean clone | `coverage` |
 | Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in the `make mutants` of the last `.ci/run` on a clean clone (526 s with eight jobs beside three layouts, each test built without coverage instrumentation) | `mutants` |
+| wci_env as the slang frontend reads it, against a copy whose two narrowings of signed products are zero-extending concatenations, both builds | equal | proved equal in both builds by `equiv-env` (15.8 s large, 21.5 s small, beside three layouts). Run by hand against a copy that sign-extends both narrowings, the same script finds 20 unproven bits, among them bit 39 of `power` and bits 50 to 55 of `lower_share` | `formal` (`equiv-env`) |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) and on the large build (wci_aco_fade: fade gain, fill before fade-in, receiver enable, load and clear) | proved | 7 of 7 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
@@ -155,7 +156,6 @@ checked. None of them is a missing feature or a hang, and no test has shown a lo
 | Issue | Reason |
 |---|---|
 | The CI run takes about 47 minutes, not half an hour | The runs of `make test` add up to about 10,500 s of CPU time and `make mutants` to about 10 minutes on the 8 cores. The slowest two-processor cases already run in `make bil-full`, and the shorter scenes in `make test` check the same rules |
-| wci_env narrows two signed products with a part-select inside a size cast (`PowerW'(re_square[PowerW-2:0])` and `ENV_ACC_W'(weighted[WeightedW-2:0])`) | The synthesis frontend was seen to sign-extend such a cast of a part-select of a signed signal, although a part-select is unsigned. A power term would then be wrong in the netlist only when the selected top bit is set, which for the squares needs a real or imaginary part of exactly -2^19. Whether either bit can be set was not checked. The gate-level runs of e2e-hop16 and e2e-small give traces equal to the RTL |
 | Mutants m32, m33 and m62 survive | All three are equivalent (proved by `dv/mutants/m32.eqy`, `dv/mutants/m33.eqy` and `dv/mutants/m62.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | The overload rule of the acoustic modulator is never reached in simulation, and its cover point is excluded from the coverage target | The modulator input is limited to the stable range, where the unit and top-level tests reach at most 0.62 and 0.44 of the two integrator bounds and no legal input reaches them. The clear of both integrators is checked only by the assertion `overload_clears_a` and by the unit test's own modulator rule on the observed modulator input, and OVERLOAD and interrupt 11 only as staying zero |
 | Gain table entry 31 of the acoustic output is never used, and entry 30 only as the upper entry of the interpolation | The envelope of a 16-bit word stays below 2^23, so the table index is at most 29 (Washoe-CI interface specification, section Gain, ceiling and fade) |
