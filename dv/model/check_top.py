@@ -511,6 +511,9 @@ class Checker:
         self.asleep = True
         self.frame_id = 255
         self.frame = None
+        self.late = None
+        self.forgets = getattr(self, "forgets", [])
+        self.ready_rises = getattr(self, "ready_rises", [])
         self.history = []
         self.history_count = 0
         self.sequence = 0
@@ -629,6 +632,10 @@ class Checker:
             self.config.swap_pending = False
             self.count("swaps")
         r.expect("timebase", bool(frame_start) == (not asleep), "frame_start %d with asleep %d" % (frame_start, asleep))
+        # only a test that delays a frame past the next boundary keeps it open for its later records
+        self.late = None
+        if "late_begin" in self.setup["checks"] and self.frame is not None and not self.frame["voted"]:
+            self.late = self.frame
         self.frame = None
         if frame_start:
             self.frame_id = (self.frame_id + 1) % 256
@@ -670,13 +677,20 @@ class Checker:
             self.count("strategy_checked")
         self.current_strategy = seen
 
+    def stage_frame(self, done):
+        """The frame that a record of a stage belongs to: the late frame until that stage of it is done."""
+        if self.late is not None and done not in self.late:
+            return self.late
+        return self.frame
+
     def on_BIN(self, cycle, fields):
-        if self.frame is None:
+        frame = self.stage_frame("shift")
+        if frame is None:
             self.results.fail("fft", "bin outside a frame at %d" % cycle)
             return
-        self.frame["bins"].append(tuple(int(x) for x in fields))
+        frame["bins"].append(tuple(int(x) for x in fields))
         if fields[4] == "1":
-            self.check_fft(self.frame)
+            self.check_fft(frame)
 
     def check_fft(self, frame):
         r = self.results
@@ -701,10 +715,10 @@ class Checker:
 
     def on_CHAN(self, cycle, fields):
         channel, broadband, last, level, snr, gained = [int(x) for x in fields]
-        if self.frame is None:
+        frame = self.stage_frame("selected")
+        if frame is None:
             self.results.fail("env", "channel record outside a frame at %d" % cycle)
             return
-        frame = self.frame
         frame["chan"].append((cycle, channel, broadband, last, level, snr, gained))
         mask = self.channel_mask()
         frame.setdefault("mask", []).append(mask)
@@ -796,7 +810,7 @@ class Checker:
 
     def on_PLANE(self, cycle, fields):
         plane, last, bits = int(fields[0]), int(fields[1]), int(fields[2], 16)
-        frame = self.frame
+        frame = self.stage_frame("vector")
         if frame is None:
             self.results.fail("feat", "plane outside a frame at %d" % cycle)
             return
@@ -875,7 +889,7 @@ class Checker:
         sums_word = int(fields[3], 16)
         sums = [(sums_word >> (6 * s)) & 0x3F for s in range(self.build.strategy_count)]
         vote = {"error": error, "winner": winner, "bucket": bucket, "sums": sums}
-        frame = self.frame
+        frame = self.late if self.late is not None else self.frame
         if frame is None:
             self.results.fail("tree", "vote outside a frame at %d" % cycle)
             return
@@ -894,6 +908,8 @@ class Checker:
         self.arb.vote(vote, self.cfg_arb(), self.image_error)
         frame["voted"] = True
         frame["vote_cycle"] = cycle
+        if frame is self.late:
+            self.late = None
 
     def compute_selection(self, frame):
         sel = self.config.cfg("sel")
@@ -948,7 +964,17 @@ class Checker:
             want = self.map_expect.pop(0)
             self.results.expect("map", seen == want, "record at %d is %s, model %s" % (cycle, seen, want))
             self.count("map_records")
+        held = self.stim.dropped_id
+        begins = not self.stim.collecting
+        was_ready = self.stim.ready
         self.stim.map_record(seen, self.frame_id)
+        if held is not None and begins and self.frame_id != held:
+            self.forgets.append((cycle, "other_id", held))
+        elif held is not None and self.stim.dropped_id is None:
+            self.forgets.append((cycle, "discard", held))
+        # the record with last = 1 transfers at the edge that ends its cycle
+        if self.stim.ready and not was_ready:
+            self.ready_rises.append((cycle + 1, self.stim.ready_id))
         if seen[1]:
             self.map_history.setdefault(self.frame_id_cycle(), set()).add(seen[2])
         else:
@@ -988,6 +1014,9 @@ class Checker:
         # clear_lockout is high, and the slot is logged in its own cycle. A clear before the slot cycle has
         # already acted.
         clear = min((c - (cycle + 1) for c in self.lockout_clears if c >= cycle), default=None)
+        if take and self.stim.dropped_id is not None:
+            self.forgets.append((cycle + 1, "take", self.stim.dropped_id))
+        before = (self.stim.state, self.stim.j)
         records = self.stim.slot(window, take, drop and slot_frame, frame_id, stim, period, n_ticks,
                                  self.config.limit_active, stim["ramp_frames"], clear, self.coarse_at(cycle))
         if records is not None:
@@ -1002,7 +1031,7 @@ class Checker:
                                      "sample": self.stim.sample, "skips": self.stim.skips,
                                      "carried": self.stim.carried_in, "active": self.stim.active,
                                      "steps": list(self.stim.steps), "ramp": self.stim.ramp_step,
-                                     "fault": self.fault, "handoffs": []})
+                                     "fault": self.fault, "before": before, "handoffs": []})
             self.take_records = []
             self.take_frame = {"cycle": cycle, "hop": hop}
         # frame sent in this slot
@@ -1915,6 +1944,148 @@ def check_clear_take(checker, results):
                            "the frame after the clear has no code above the old ceiling of %d" % ceiling)
 
 
+def lockout_trace(checker, results):
+    """Changes of status_lockout_o as (cycle driven, level), or None without a port trace."""
+    path = os.path.join(checker.folder, "trace.txt")
+    if not results.expect("testbench", os.path.exists(path), "no port trace"):
+        return None
+    # the trace shows at edge t the level driven in cycle t - 1
+    return [(edge - 1, value) for edge, value in parse_trace_port(path, "lockout")]
+
+
+def level_at(changes, cycle):
+    return max(((c, value) for c, value in changes if c <= cycle), default=(0, 0))[1]
+
+
+def check_clear_order(checker, results):
+    """Clears of the lockout in the cycle before a violation and in the slot cycle of a ramp step and of
+    a slot that locks the checker. The clear must win over the violation and over the step of the slot."""
+    marks = marks_of(checker)
+    frames = checker.stim_frames
+    lockout = lockout_trace(checker, results)
+    violations = [c for c, tag, _ in checker.events if tag == "VIOLATION"]
+    ramp_frames = checker.config.field("stim", "ramp_frames")
+
+    writes = [c for c in checker.lockout_clears if c > marks["clear_violation"]]
+    taken = [i for i, f in enumerate(frames) if writes and f["take"] <= writes[0]]
+    if results.expect("stim", taken and taken[-1] + 1 < len(frames), "no frames taken around the clear written "
+                      "after the mark clear_violation"):
+        clear = writes[0]
+        frame, following = frames[taken[-1]], frames[taken[-1] + 1]
+        inside = [v for v in violations if frame["take"] < v < following["slot"]]
+        results.figure("clear before a violation: clear written %d cycles after the take of the slot at %d, "
+                       "violations %s cycles after the take" % (
+                           clear - frame["take"], frame["slot"], [v - frame["take"] for v in inside]))
+        results.expect("stim", len(inside) == 1 and inside[0] == clear + 1,
+                       "the clear at %d is not in the cycle before the one violation of its frame (%s)" % (
+                           clear, inside))
+        results.expect("stim", frame["before"][0] == "normal" and following["before"][0] == "normal"
+                       and not following["ramp"] and following["ceiling"] == 255,
+                       "the model leaves the checker in %s after the clear before the violation" % (
+                           following["before"],))
+        if lockout is not None:
+            raised = [c for c, value in lockout if clear - 1 <= c <= following["take"] + 64 and value]
+            results.expect("stim", not level_at(lockout, clear - 1) and not raised,
+                           "status_lockout_o high at %s, although the clear came in the cycle before the "
+                           "violation" % (raised[:2] or [clear - 1]))
+
+    for name, locks in (("clear_step", False), ("clear_lock", True)):
+        writes = [c for c in checker.lockout_clears if c > marks[name]]
+        slot = [f for f in frames if writes and f["slot"] == writes[0]]
+        if not results.expect("stim", slot, "the clear written after the mark %s is not in a slot cycle" % name):
+            continue
+        clear, frame = writes[0], slot[0]
+        state, j = frame["before"]
+        results.figure("clear in the slot cycle (%s): slot at %d finds the checker in %s with j = %d of %d, "
+                       "ceiling sampled %d cycles after the take, frame ceiling %d, %d records" % (
+                           name, frame["slot"], state, j, ramp_frames, frame["sample"], frame["ceiling"],
+                           len(frame["records"])))
+        results.expect("stim", state == "ramp" and (j + 1 >= ramp_frames) == locks,
+                       "the slot at %d finds the checker in %s with j = %d, so its step does not %s" % (
+                           frame["slot"], state, j, "lock it" if locks else "stay in the ramp"))
+        results.expect("stim", frame["active"] and frame["records"] and frame["ceiling"] == 255,
+                       "the frame of the slot at %d carries no pulse under the ceiling of the normal state"
+                       % frame["slot"])
+        results.expect("stim", frame["ramp"] != locks and frame["sample"] == (1 if locks else 17),
+                       "the slot at %d %s a ceiling computation" % (frame["slot"], "starts" if locks else
+                                                                     "does not start"))
+        results.expect("stim", len(frame["handoffs"]) == len(frame["records"]) + 1,
+                       "the frame of the slot at %d was not handed over whole" % frame["slot"])
+        if lockout is not None and frame["handoffs"]:
+            first = frame["handoffs"][0][0]
+            falls = [c for c, value in lockout if clear - 1 <= c and not value]
+            results.expect("stim", level_at(lockout, clear - 1) and falls and falls[0] < first,
+                           "status_lockout_o is not high in the slot cycle at %d and low by the first handoff "
+                           "at %d" % (clear, first))
+
+
+def dropped_slot(checker):
+    """Slot cycle and frame id of the one drop, or None."""
+    slots = {c: int(fields[3]) for c, tag, fields in checker.events if tag == "TICK" and fields[0] == "slot"}
+    drops = [cycle - 1 for cycle, request in sorted(checker.linkreq.items()) if request[1]]
+    if len(drops) != 1 or drops[0] not in slots:
+        return None
+    return drops[0], slots[drops[0]]
+
+
+def check_ready(checker, results):
+    """Every rise of frame_o.ready, with its id, where the model has one."""
+    seen = [(c, int(fields[0])) for c, tag, fields in checker.events if tag == "READY"]
+    model_rises = checker.ready_rises
+    results.expect("stim", seen == model_rises, "frame_o.ready rises at %s, the model at %s" % (
+        [x for x in seen if x not in model_rises][:3], [x for x in model_rises if x not in seen][:3]))
+
+
+def check_discard(checker, results):
+    """The frame dropped at its slot completes under its own id and is discarded."""
+    drop = dropped_slot(checker)
+    if not results.expect("frames", drop is not None, "no single drop at a slot with a frame"):
+        return
+    slot, dropped = drop
+    kinds = [(cycle, kind) for cycle, kind, held in checker.forgets if held == dropped and cycle > slot]
+    results.figure("dropped id %d at the slot at %d, forgotten by %s" % (
+        dropped, slot, ", ".join("%s at slot + %d" % (kind, cycle - slot) for cycle, kind in kinds) or "nothing"))
+    results.expect("stim", kinds and kinds[0][1] == "discard",
+                   "the dropped frame was not discarded under its own id, so the case was not reached (%s)" % kinds)
+
+
+def check_late_begin(checker, results):
+    """A frame dropped at its slot and begun in wci_stim after the next boundary, so under another id, which
+    forgets the dropped id. The frame must become ready and the next slot must take the next frame."""
+    drop = dropped_slot(checker)
+    if not results.expect("frames", drop is not None, "no single drop at a slot with a frame"):
+        return
+    slot, dropped = drop
+    kinds = [(cycle, kind) for cycle, kind, held in checker.forgets if held == dropped and cycle > slot]
+    results.figure("dropped id %d at the slot at %d, forgotten by %s" % (
+        dropped, slot, ", ".join("%s at slot + %d" % (kind, cycle - slot) for cycle, kind in kinds) or "nothing"))
+    results.expect("stim", kinds and kinds[0][1] == "other_id",
+                   "the dropped frame did not begin under another id, so the case was not reached (%s)" % kinds)
+    begin = kinds[0][0] if kinds and kinds[0][1] == "other_id" else None
+    boundaries = [c for c, tag, fields in checker.events if tag == "TICK" and fields[0] == "boundary" and c > slot]
+    if begin is not None and boundaries:
+        results.figure("the dropped frame began %d cycles after the next boundary" % (begin - boundaries[0]))
+
+    late = [(c, i) for c, i in checker.ready_rises if begin is not None and c > begin][:1]
+    in_time = late and boundaries and late[0][0] < checker.slot_after(boundaries[0])
+    results.expect("stim", in_time and late[0][1] == (dropped + 1) % 256,
+                   "the frame begun under id %d is not ready before its slot (%s)" % ((dropped + 1) % 256, late))
+
+    frames_after = checker.setup.get("frames_after", 0)
+    later = sorted((c, int(fields[3])) for c, tag, fields in checker.events
+                   if tag == "TICK" and fields[0] == "slot" and fields[1] == "1" and c > slot)
+    if frames_after >= 256:
+        # the 256th slot after the drop has the dropped id again
+        if results.expect("frames", len(later) >= 256, "the run ends %d slots after the drop, before the id %d "
+                          "comes back" % (len(later), dropped)):
+            cycle, frame_id = later[255]
+            take = checker.linkreq.get(cycle + 1, [0, 0])[0]
+            results.figure("id %d again at the slot at %d, %d slots after the drop, take %d" % (
+                frame_id, cycle, 256, take))
+            results.expect("frames", frame_id == dropped and take == 1,
+                           "the frame with the dropped id %d at the slot at %d was not taken" % (dropped, cycle))
+
+
 def check_irq(checker, results):
     """The test's interrupt source was raised while masked, enabled, cleared in IRQ_STATUS and in its unit."""
     name = checker.setup["irq_source"]
@@ -2814,6 +2985,14 @@ def main():
             check_clear_ramp(checker, results)
         if "clear_take" in checks:
             check_clear_take(checker, results)
+        if "clear_order" in checks:
+            check_clear_order(checker, results)
+        if "late_begin" in checks:
+            check_late_begin(checker, results)
+        if "discard" in checks:
+            check_discard(checker, results)
+        if "ready" in checks:
+            check_ready(checker, results)
         if "no_violation" in checks:
             results.expect("stim", stats.get("violation_events", 0) == 0, "%d checker violations" % stats.get("violation_events", 0))
         if "aco" in checks:
@@ -2825,7 +3004,8 @@ def main():
                  "full_windows", "lockout", "refire", "fault_skip", "no_violation", "zc", "crossfade_latency",
                  "telemetry", "telemetry_model", "random_events", "swap_traversal", "threshold_equal", "dwell_flip", "irq",
                  "backlog", "record_timing", "clear_ramp", "hop_backlog", "worst_frame",
-                 "kept_interval", "clear_take", "gate_writes", "aco", "aco_region", "reset_holdoff"}
+                 "kept_interval", "clear_take", "clear_order", "late_begin", "discard", "ready", "gate_writes",
+                 "aco", "aco_region", "reset_holdoff"}
         for name in checks:
             results.expect("testbench", name in known, "check %s is not implemented" % name)
         if "drops" in checks:

@@ -52,6 +52,9 @@ TOP_LIST := \
 	stim-hop-change:large:920000 \
 	stim-clear-ramp:large:1200000 \
 	stim-clear-take:large:1200000 \
+	stim-clear-order:large:1500000 \
+	stim-drop-late:large:1000000 \
+	stim-drop-reuse:large:5200000 \
 	telemetry:large:5000000 \
 	irq-image-error:large:1500000 \
 	irq-fft-overflow:small:1500000 \
@@ -195,6 +198,7 @@ SUITE_ORDER := \
 	test-ctl \
 	activity \
 	dr7-width-commit \
+	stim-drop-reuse \
 	test-bil-hold-offset0 \
 	test-bil-role-conflict \
 	rand-large-1 \
@@ -250,6 +254,8 @@ SUITE_ORDER := \
 	test-arb \
 	test-fft \
 	stim-clear-take \
+	stim-clear-order \
+	stim-drop-late \
 	test-bil-model \
 	test-bil-sweep \
 	reset-holdoff \

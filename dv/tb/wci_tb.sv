@@ -490,16 +490,26 @@ module wci_tb #(
     u_monitor.log_features("tree_thresholds");
   endtask
 
-  // hold the fft clock low after a frame start, so that frame misses its slot
+  // Hold the fft clock low for length cycles after a frame start, so that frame misses its slot. The
+  // clock still runs in every cycle with a new sample, which the history must take, and that cycle is
+  // not counted, so the frame is delayed by exactly length cycles.
   task automatic freeze_fft(int unsigned delay, int unsigned length);
+    int unsigned held = 0;
     u_monitor.wait_tick("frame_start", 1);
     repeat (delay) @(negedge clk);
     u_monitor.mark("freeze");
 `ifdef WCI_GATE_LEVEL
     fail("freeze_fft: the netlist has no unit clock to hold");
 `else
-    force u_dut.unit_clk[UNIT_FFT] = 1'b0;
-    repeat (length) @(negedge clk);
+    while (held < length) begin
+      if (u_dut.sample.valid) begin
+        release u_dut.unit_clk[UNIT_FFT];
+      end else begin
+        force u_dut.unit_clk[UNIT_FFT] = 1'b0;
+        held++;
+      end
+      @(negedge clk);
+    end
     release u_dut.unit_clk[UNIT_FFT];
 `endif
     u_monitor.mark("thaw");

@@ -652,6 +652,76 @@ def t_stim_clear_take(test):
     test.setup["checks"] += ["chain", "no_drop", "records", "record_timing", "clear_take"]
 
 
+SAMPLE_CYCLES = 4000
+
+
+def write_stim_word(test, word):
+    block = test.blocks["stim"]
+    test.write(block.address(word), block.word(test.shadow["stim"], word))
+
+
+def t_stim_clear_order(test):
+    # Only channel 0 is left unmasked, with one pulse per window at the window start, so every frame holds
+    # a single record that is handed over 9 cycles after the take, or 25 in a ramp step.
+    window_ticks = 125 * 8
+    standard_setup(test, hop=8, all_channel=True)
+    test.field("map", "base_level", 0)
+    test.field("map", "electrode_mask", ((1 << test.build.electrode_count) - 1) & ~1)
+    test.field("stim", "period", period_words(16 * window_ticks))
+    test.field("stim", "ramp_frames", 2)
+    for block in ("map", "stim"):
+        test.flush(block)
+    test.commit()
+    test.audio(concat(silence(0.002), speech_mix(test, 0.03, 0.4)))
+    test.wait_ms(8)
+
+    slot_interval = 8 * SAMPLE_CYCLES
+    # Each placement commits a width of 1 for one frame, whose record trips the checker, and repairs
+    # it at the boundary after. The clear is written after the rise of link_active at the slot of that
+    # frame and lands wait + 2 cycles after the slot.
+    for name, wait in (("clear_violation", 7), ("clear_step", slot_interval - 2),
+                       ("clear_lock", 2 * slot_interval - 2)):
+        test.cmd("wait_tick boundary 1")
+        test.mark(name)
+        test.field("stim", "width", 1)
+        write_stim_word(test, 0)
+        test.commit()
+        test.cmd("wait_tick boundary 1")
+        test.cmd("wait 100")
+        test.field("stim", "width", 24)
+        write_stim_word(test, 0)
+        test.commit()
+        test.cmd("wait_link 1")
+        test.cmd("wait %d" % wait)
+        test.write(regs.ADDR["CLEAR"], regs.CLEAR_LOCKOUT)
+    test.wait_ms(3)
+    test.setup["checks"] += ["chain", "no_drop", "records", "record_timing", "clear_order"]
+
+
+def t_stim_drop_late(test, frames_after=4):
+    # A fixed strategy keeps every frame under the same strategy and loudness curve, also one whose
+    # records are mapped after the next frame has started.
+    test.field("arb", "override_enable", 1)
+    test.field("arb", "override_strategy", 0)
+    standard_setup(test, hop=4)
+    frame_ms = 4 * SAMPLE_CYCLES / CYCLES_PER_MS
+    tail_ms = (frames_after + 2) * frame_ms
+    # the decimator check needs more than 200 sample periods, which a short run reaches before its drop
+    lead_ms = max(4.0, 12.5 - tail_ms)
+    test.audio(concat(silence(0.002), speech_mix(test, (lead_ms + tail_ms) / 1000)))
+    test.wait_ms(lead_ms)
+
+    # Without a freeze the last channel record of a frame comes 1,185 cycles after its frame start and
+    # its first map record 1,200 cycles after it. Holding the fft for 1,192 cycles less than a frame puts
+    # the next boundary 7 cycles after the last channel record, so wci_stim begins the dropped frame under
+    # the id of the next one.
+    test.mark("force_drop")
+    test.cmd("freeze_fft 200 %d" % (4 * SAMPLE_CYCLES - 1192))
+    test.wait_ms(tail_ms)
+    test.setup["checks"] += ["chain", "drops", "records", "ready", "late_begin"]
+    test.setup["frames_after"] = frames_after
+
+
 def telemetry_reads(test):
     for name in ("FAULT", "COMPLIANCE", "STATUS", "TELEMETRY", "IRQ_STATUS"):
         test.cmd("readlog %04x" % regs.ADDR[name])
@@ -722,7 +792,7 @@ def t_dr2_drop(test):
     test.mark("force_drop")
     test.cmd("freeze_fft 100 2500")
     test.wait_ms(30)
-    test.setup["checks"] += ["chain", "drops", "records"]
+    test.setup["checks"] += ["chain", "drops", "records", "discard", "ready"]
 
 
 def t_dr3(test):
@@ -1349,6 +1419,9 @@ TESTS = {
     "stim-hop-change": (t_stim_hop_change, 40),
     "stim-clear-ramp": (t_stim_clear_ramp, 44),
     "stim-clear-take": (t_stim_clear_take, 48),
+    "stim-clear-order": (t_stim_clear_order, 60),
+    "stim-drop-late": (t_stim_drop_late, 61),
+    "stim-drop-reuse": (lambda t: t_stim_drop_late(t, frames_after=257), 61),
     "telemetry": (t_telemetry, 33),
     "irq-image-error": (t_irq_image_error, 35),
     "irq-fft-overflow": (t_irq_overflow, 36),
