@@ -30,7 +30,9 @@ column names the test or run that covers the case, or says that none exists yet.
      - high
      - The drop is decided once, at the slot. On a drop the frame is discarded and the timers and the
        checker's timeline advance. A frame that completes late is discarded.
-     - ``test-stim`` (forced drops), ``test-link``, ``test-top-dr2-drop``
+     - ``test-stim`` (forced drops), ``test-link``, ``test-top-dr2-drop``, ``test-top-stim-drop-late``
+       and ``test-top-stim-drop-reuse`` (a late frame begun under the next id, and the dropped id used
+       again 256 frames later)
    * - With stimulation disabled or locked out while awake, keepalives replaced stimulation frames, so
        analysis frames produced neither a frame nor a drop.
      - high
@@ -141,7 +143,8 @@ and the unit specifications by working cases through it.
      - The clamp reads the ceiling once per frame, when the interleaver starts, and holds it for the
        frame.
      - ``test-top-stim-clear-ramp``, ``test-top-stim-clear-take`` (a clear between the take of a ramp step
-       and its ceiling sample, and one after the sample), ``test-stim`` (clear_ramp)
+       and its ceiling sample, and one after the sample), ``test-top-stim-clear-order`` (a clear in the
+       cycle before a violation and in the slot cycle), ``test-stim`` (clear_ramp)
    * - With the checker ahead of the FIFO, a FIFO pointer fault sends a record twice, the pulses overlap,
        and the checker saw the record once.
      - medium

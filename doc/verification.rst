@@ -172,6 +172,11 @@ state, so a mismatch names the unit that produced it.
        interrupt status and ``irq_o`` from the enables
      - Telemetry field of every frame, link status events, fault bits, ``irq_o`` and register reads
 
+A frame whose records reach wci_stim after the next boundary takes the id of the frame in progress at its
+first map record, as the specification requires. The model keeps such a frame open for its remaining
+plane, vote and channel records only in the tests that delay one (stim-drop-late, stim-drop-reuse). In every
+other test the records of a stage belong to the frame of the last boundary.
+
 The scheduler model computes the whole frame at the take, because the records must not depend on how far
 the record path runs ahead of wci_link. The checker model decides every record at the take as well, but it
 moves from normal to ramp only at the ``status_o.violation_event`` that wci_stim raises for the record,
@@ -280,7 +285,9 @@ comparison and test-specific check passed.
    * - dr2-drop
      - large
      - The FFT clock is held low for 2,500 cycles after one frame start. Exactly one drop, the next
-       frame on time with the next sequence number and the pulses the model predicts
+       frame on time with the next sequence number and the pulses the model predicts. The test fails
+       when the dropped frame is not discarded under its own id, the event that forgets the dropped id
+       here, or when any rise of ``frame_o.ready`` or its id differs from the model
      - Design review case of a dropped frame that was never retired
    * - dr3-stim-disable
      - large
@@ -422,6 +429,37 @@ comparison and test-specific check passed.
        when the frame after it has no code above 63
      - Ceiling sampled when the interleaver starts, clear between the take and the sample and in the
        sample cycle
+   * - stim-clear-order
+     - large
+     - Hop 8, all-channel with every electrode but 0 masked and a period of one window, so every frame
+       holds one record at the window start, which is handed over 9 cycles after the take, or 25 in a
+       ramp step. The ramp lasts 2 slots. A phase width of 1 is committed for one frame three times,
+       and each time the lockout is cleared at a fixed offset from the rise of ``link_active_o`` at the
+       slot of that frame: in the cycle before the violation of its record, in the slot cycle of the
+       ramp step that follows, and in the slot cycle of the slot that would lock the checker. Every code
+       and handoff is compared with the model. The test fails when a clear misses its cycle, when the
+       model does not find the checker normal after the first clear, in ramp with j = 0 at the ramp
+       step or in ramp with j = 1 at the locking slot, when ``status_lockout_o`` rises after the first
+       clear, when it is not high in the other two slot cycles and low by the first handoff, or when
+       the frames of those two slots carry no pulse under a ceiling of 255, with the ceiling sampled 17
+       cycles after the take at the ramp step and 1 cycle after it at the locking slot
+     - A clear_lockout that wins over a violation and over the step of a slot
+   * - stim-drop-late
+     - large
+     - Hop 4, with the host override holding strategy 0 so that every frame is mapped alike. The FFT
+       clock is held low for 14,808 cycles after a frame start, so the last channel record of the frame
+       comes 7 cycles before the next boundary and its first map record 8 cycles after it. The frame is
+       dropped at its slot and begins in wci_stim under the id of the next frame, which forgets the
+       dropped id. The test fails when the dropped frame does not begin under another id, when it is
+       discarded, when it is not ready before the next slot, when any rise of ``frame_o.ready`` or its
+       id differs from the model, or on any drop other than the forced one
+     - Forgetting of a dropped id at a frame with another id
+   * - stim-drop-reuse
+     - large
+     - stim-drop-late, with the drop forced after 4 ms and the run continued for 257 frames after it.
+       The test also fails when the frame at the 256th slot after the drop, which has the dropped id
+       again, is not taken
+     - A dropped id used again after 256 frames
    * - telemetry
      - large
      - Round-robin telemetry at hop 8, all-channel, with an open and a shorted electrode, one answer with
@@ -2392,7 +2430,7 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
    * - 100 to 150 s
      - rand-small-1 (149), rand-small-3 (149), reset-small (144), test-bil-hop-both (143), dr8-sleep (140),
        test-aco (131), e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit
-       (102), test-bil-hold-offset0 (100)
+       (102), stim-drop-reuse (100), test-bil-hold-offset0 (100)
    * - 70 to 100 s
      - test-bil-role-conflict (99), rand-large-1 (92), aco-tone-gates-open (92), dr4-hop-change (90),
        dr3-stim-disable (86), rand-large-3 (84), rand-large-6 (83), e2e-hop4-gates-open (79), e2e-hop16
@@ -2407,11 +2445,15 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
    * - 20 to 40 s
      - corner-dwell-flip (40), test-env (35), test-feat (34), test-link (34), stim-kept-interval-small
        (33), stim-backlog (33), aco-small (32), stim-worst-frame-small (32), test-pdm (32), test-sel (29),
-       test-arb (29), test-fft (28)
+       test-arb (29), test-fft (28), stim-clear-order (23), stim-drop-late (22)
    * - Below 20 s
      - test-bil-model (19), test-bil-sweep (19), reset-holdoff (17), stim-clear-ramp (17),
        irq-fft-overflow (16), stim-worst-frame (15), stim-kept-interval (15), stim-hop-change (14),
        irq-image-error (7)
+
+stim-clear-order, stim-drop-late and stim-drop-reuse were measured later as the user and system time of
+``make TOP_BATCH=0 JOBS=1 test-top-<name>``, generator and check included, two at a time at a load average
+of about 9. stim-drop-reuse stays in ``make test`` because it takes less than two minutes.
 
 The times of test-ctl, test-sel and test-stim above were measured before their cases of bilateral
 synchronization were added and have not been measured since. The acoustic output runs were measured
@@ -2733,8 +2775,19 @@ starts within 16 cycles of a slot.
 
 Two nets of wci_top are driven from the testbench instead of the ports. The synchronized reset is held
 high until ``rst_ni`` first falls, because with random initial state the synchronizer can start low and
-get no edge in Verilator, which a real power-on reset does not do. The dr2-drop test stops the wci_fft
-clock through the unit clock of wci_top, because no port sequence delays a frame past its slot. The
-swap writes of corner-swap-mid-traversal are timed from an offset after ``link_active_o`` that was
-measured on the current pipeline. A change of the pipeline timing makes that test fail as outside every
-traversal, and it cannot pass unchecked.
+get no edge in Verilator, which a real power-on reset does not do. The dr2-drop, stim-drop-late and
+stim-drop-reuse tests stop the wci_fft clock through the unit clock of wci_top, because no port sequence
+delays a frame past its slot. The clock still runs in every cycle with a new sample, which the history must
+take, so a hold longer than a sample period delays the frame by exactly the held cycles. The swap writes of
+corner-swap-mid-traversal are timed from an offset after ``link_active_o`` that was measured on the current
+pipeline. A change of the pipeline timing makes that test fail as outside every traversal, and it cannot
+pass unchecked.
+
+Of the three events at which wci_stim forgets a dropped id (Washoe-CI interface specification, section
+Frame input), the discard is reached by dr2-drop and a frame with another id by stim-drop-late and
+stim-drop-reuse. The next take never finds a dropped id to forget. A take at a slot needs a ready frame
+with the id of that slot, and that frame began in wci_stim after the boundary of the slot, later than any
+drop before it, so its beginning has already forgotten the dropped id. stim-drop-late and stim-drop-reuse
+place the next boundary in the 15 cycles between the last channel record and the first map record of the
+delayed frame, 7 cycles from the first and 8 from the second. A change of the pipeline timing by more than
+that makes both fail as not reached, never pass unchecked.

@@ -163,14 +163,14 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | The acoustic delay is measured against a model run with the onset word set to zero, not from the pins alone | The first bit that flips on `rcv_data_o` comes up to 20 ticks after the first tick that the onset affects, so the pins alone cannot time it exactly |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
-| Of the three events at which wci_stim forgets a dropped id, only the discard of the late frame is reached | test-top-dr2-drop discards its dropped frame when it completes. No test takes a frame between a drop and the completion of the dropped frame, or reuses an id 256 frames after a drop, so the forgetting at the next take and at a frame with another id is only in the reference model |
+| Of the three events at which wci_stim forgets a dropped id, the next take is never reached | A take needs a ready frame with the id of its slot, which began in wci_stim after the boundary of that slot and so after the last drop, and its beginning has already forgotten the dropped id. dr2-drop reaches the discard, stim-drop-late and stim-drop-reuse a frame with another id, and stim-drop-reuse takes the frame that has the dropped id again 256 frames later (Top-level verification, section Limits) |
+| stim-drop-late and stim-drop-reuse reach their case through a hold of the wci_fft clock timed to 7 cycles | The delayed frame must begin in wci_stim in the 15 cycles between its last channel record and its first map record. A shift of the pipeline timing makes both tests fail as not reached, never pass unchecked |
 | The one wait state of region 0x6 in the small build is checked only in test-top-aco-small | It is the only small-build test that accesses the region |
 | The wci_link unit test places the change of an impedance word only to within one cycle | The specification gives the ack cycle of a table read but not the cycle whose word it returns. The fault bits, the compliance flags and both events are checked to the cycle. The top-level tests compare the telemetry results within 64 cycles |
 | The wci_bil unit test times a decision output only when its value changes, and the holdover, the loss of lock and the fine requests only to the next tick | A repeated peer record or an unchanged phase error leaves nothing to time, and the specification gives no cycle for the changes made at a slot |
-| No top-level test writes a clear_lockout in a slot cycle or in the cycle before a violation | The reference model orders both as the interface specification does (Washoe-CI interface specification, section Checker and lockout), and stim-clear-take places its clears between a take and the ceiling sample and in the sample cycle, but no test places one at a slot or next to a violation |
 | Under the planted record-FIFO fault, stim-worst-frame passes and the implant model reports no rule break | The checker replaces every repeated record by one without a pulse, so no overlap reaches the link, and e2e-hop16 fails on the fault through the checker and the model comparison. The worst frame was not seen to pop the FIFO with two records queued (Mutation testing, section Planted fault) |
 | The full 0.5 s activity run is outside `make test` | It takes about 8 minutes of CPU time. The suite measures 80 ms of the same workload |
-| The forced-drop test stops the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot |
+| The forced-drop tests stop the wci_fft clock through a net of wci_top, not from the ports | No port sequence delays a frame past its slot. dr2-drop, stim-drop-late and stim-drop-reuse hold the clock |
 | The top-level testbench holds the synchronized reset high until the reset pin first falls | With random initial state the synchronizer can start low with no edge in Verilator, which a real power-on reset does not do |
 | An image parity error is not provoked at the top level | The block computes parity on every host write, so only the depth bound raises the image-error interrupt in irq-image-error |
 | corner-swap-mid-traversal times its swap writes from a measured offset after `link_active_o` | A change of the pipeline timing makes the test fail as outside every traversal, never pass unchecked |
