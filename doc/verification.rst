@@ -2430,7 +2430,7 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
    * - 100 to 150 s
      - rand-small-1 (149), rand-small-3 (149), reset-small (144), test-bil-hop-both (143), dr8-sleep (140),
        test-aco (131), e2e-all-channel-gates-open (116), test-ctl (108), activity (103), dr7-width-commit
-       (102), stim-drop-reuse (100), test-bil-hold-offset0 (100)
+       (102), stim-drop-reuse (102), test-bil-hold-offset0 (100)
    * - 70 to 100 s
      - test-bil-role-conflict (99), rand-large-1 (92), aco-tone-gates-open (92), dr4-hop-change (90),
        dr3-stim-disable (86), rand-large-3 (84), rand-large-6 (83), e2e-hop4-gates-open (79), e2e-hop16
@@ -2445,7 +2445,7 @@ targets, with the time of ``make JOBS=2 test-bil-<name>``, generator and both ch
    * - 20 to 40 s
      - corner-dwell-flip (40), test-env (35), test-feat (34), test-link (34), stim-kept-interval-small
        (33), stim-backlog (33), aco-small (32), stim-worst-frame-small (32), test-pdm (32), test-sel (29),
-       test-arb (29), test-fft (28), stim-clear-order (23), stim-drop-late (22)
+       test-arb (29), test-fft (28), stim-clear-order (25), stim-drop-late (22)
    * - Below 20 s
      - test-bil-model (19), test-bil-sweep (19), reset-holdoff (17), stim-clear-ramp (17),
        irq-fft-overflow (16), stim-worst-frame (15), stim-kept-interval (15), stim-hop-change (14),
