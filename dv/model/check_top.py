@@ -2015,8 +2015,11 @@ def check_clear_order(checker, results):
             first = frame["handoffs"][0][0]
             falls = [c for c, value in lockout if clear - 1 <= c and not value]
             results.expect("stim", level_at(lockout, clear - 1) and falls and falls[0] < first,
-                           "status_lockout_o is not high in the slot cycle at %d and low by the first handoff "
+                           "status_lockout_o is not high in the cycle before the slot at %d and low by the first handoff "
                            "at %d" % (clear, first))
+
+
+LATE_BEGIN_WINDOW = 15
 
 
 def dropped_slot(checker):
@@ -2032,6 +2035,7 @@ def check_ready(checker, results):
     """Every rise of frame_o.ready, with its id, where the model has one."""
     seen = [(c, int(fields[0])) for c, tag, fields in checker.events if tag == "READY"]
     model_rises = checker.ready_rises
+    results.expect("testbench", seen, "no rise of frame_o.ready was logged")
     results.expect("stim", seen == model_rises, "frame_o.ready rises at %s, the model at %s" % (
         [x for x in seen if x not in model_rises][:3], [x for x in model_rises if x not in seen][:3]))
 
@@ -2065,6 +2069,11 @@ def check_late_begin(checker, results):
     boundaries = [c for c, tag, fields in checker.events if tag == "TICK" and fields[0] == "boundary" and c > slot]
     if begin is not None and boundaries:
         results.figure("the dropped frame began %d cycles after the next boundary" % (begin - boundaries[0]))
+    # a regular frame begins about 1,200 cycles after its boundary, the delayed one within the 15 cycles
+    # between its last channel record and its first map record
+    results.expect("testbench", begin is not None and boundaries and 0 < begin - boundaries[0] <= LATE_BEGIN_WINDOW,
+                   "the frame under another id did not begin within %d cycles after the next boundary, so it is "
+                   "not the delayed frame" % LATE_BEGIN_WINDOW)
 
     late = [(c, i) for c, i in checker.ready_rises if begin is not None and c > begin][:1]
     in_time = late and boundaries and late[0][0] < checker.slot_after(boundaries[0])
