@@ -734,7 +734,7 @@ Running
 ``make formal`` runs both tasks of every ``.sby`` file in ``dv/formal`` and fails when any task fails,
 is undecided or runs past its 480 s limit. Results and traces go to ``$(BUILD_DIR)/formal``. Each proof
 is also a target of its own (``make formal-wci_link``), so ``make -j`` runs them in parallel.
-``make formal`` also runs ``make equiv-env``, the equivalence check of the two narrowing casts of wci_env
+``make formal`` also runs ``make equiv-env``, the equivalence check of the two casts of part-selects in wci_env
 as the synthesis frontend reads them (Washoe-CI implementation, section Frontend check of wci_env).
 
 The link, stim and arbiter proofs were checked for vacuity with a fault put into a copy of the RTL, and

@@ -2787,7 +2787,10 @@ Of the three events at which wci_stim forgets a dropped id (Washoe-CI interface 
 Frame input), the discard is reached by dr2-drop and a frame with another id by stim-drop-late and
 stim-drop-reuse. The next take never finds a dropped id to forget. A take at a slot needs a ready frame
 with the id of that slot, and that frame began in wci_stim after the boundary of the slot, later than any
-drop before it, so its beginning has already forgotten the dropped id. stim-drop-late and stim-drop-reuse
-place the next boundary in the 15 cycles between the last channel record and the first map record of the
-delayed frame, 7 cycles from the first and 8 from the second. A change of the pipeline timing by more than
-that makes both fail as not reached, never pass unchecked.
+drop before it, so its beginning has already forgotten the dropped id. The discard and the frame with
+another id cannot be told apart from the ports either, because a design that missed one of them would
+still forget the id at the next frame it begins or takes, long before the id comes back. The tests show
+that the id is forgotten by the time stim-drop-reuse takes the frame that has it again. stim-drop-late and
+stim-drop-reuse place the next boundary in the 15 cycles between the last channel record and the first map
+record of the delayed frame, 7 cycles from the first and 8 from the second. A change of the pipeline
+timing by more than that makes both fail as not reached, never pass unchecked.

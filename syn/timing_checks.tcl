@@ -1,5 +1,4 @@
-# endpoints without a check or a port delay, listed by check_setup. Any result but 0 or 1 stops the
-# run, because the check could not be evaluated.
+# endpoints without a check or a port delay. any result but 0 or 1 means the check did not run.
 proc endpoints_constrained {} {
   set constrained [check_setup -verbose -unconstrained_endpoints]
   if {$constrained ni {0 1}} {
@@ -9,9 +8,8 @@ proc endpoints_constrained {} {
   return $constrained
 }
 
-# output ports that switch and end no timed path of one delay and scene. check_setup misses an output
-# delay that was removed after the sdc was read, so each output is looked up among the timed paths.
-# Constants from tie cells have no timed path and need none.
+# switching outputs without a timed path. check_setup misses an output delay that was removed after the
+# sdc was read, so each output is looked up among the timed paths.
 proc untimed_outputs {delay scene} {
   set timed {}
   foreach path [find_timing_paths -to [all_outputs] -path_delay $delay -scenes $scene \

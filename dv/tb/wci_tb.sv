@@ -490,9 +490,8 @@ module wci_tb #(
     u_monitor.log_features("tree_thresholds");
   endtask
 
-  // Hold the fft clock low for length cycles after a frame start, so that frame misses its slot. The
-  // clock still runs in every cycle with a new sample, which the history must take, and that cycle is
-  // not counted, so the frame is delayed by exactly length cycles.
+  // hold the fft clock low for length cycles after a frame start, so that frame misses its slot. cycles
+  // with a new sample keep their edge for the history and are not counted.
   task automatic freeze_fft(int unsigned delay, int unsigned length);
     int unsigned held = 0;
     u_monitor.wait_tick("frame_start", 1);

@@ -401,10 +401,8 @@ def single_channel_setup(test, hop, period):
 
 
 def t_reset_holdoff(test):
-    # A period of 3,999.5 ticks puts the pulses of the first frame out of the hold-off at offsets 0 and
-    # 3,999 and the only pulse of the next frame at 3,999. The reset falls as that frame of one record
-    # ends. Hop 31 after it gives the slot grid an epoch at 8,716 ticks, the earliest that the hold-off
-    # lets through, and the first pulse starts there at channel 0's stagger of 0.
+    # a period of 3,999.5 ticks gives the frame before the reset one pulse at offset 3,999. hop 31 after
+    # it puts an epoch at 8,716 ticks, the first that the hold-off lets through.
     ctl = test.blocks["ctl"]
     single_channel_setup(test, 32, 63992)
     test.audio(speech_mix(test, 0.011, 0.4))
@@ -661,8 +659,7 @@ def write_stim_word(test, word):
 
 
 def t_stim_clear_order(test):
-    # Only channel 0 is left unmasked, with one pulse per window at the window start, so every frame holds
-    # a single record that is handed over 9 cycles after the take, or 25 in a ramp step.
+    # channel 0 alone, one record per frame
     window_ticks = 125 * 8
     standard_setup(test, hop=8, all_channel=True)
     test.field("map", "base_level", 0)
@@ -711,10 +708,8 @@ def t_stim_drop_late(test, frames_after=4):
     test.audio(concat(silence(0.002), speech_mix(test, (lead_ms + tail_ms) / 1000)))
     test.wait_ms(lead_ms)
 
-    # Without a freeze the last channel record of a frame comes 1,185 cycles after its frame start and
-    # its first map record 1,200 cycles after it. Holding the fft for 1,192 cycles less than a frame puts
-    # the next boundary 7 cycles after the last channel record, so wci_stim begins the dropped frame under
-    # the id of the next one.
+    # the last channel record comes 1,185 cycles after a frame start and the first map record 1,200, so a
+    # hold of 1,192 cycles less than a frame puts the next boundary between them
     test.mark("force_drop")
     test.cmd("freeze_fft 200 %d" % (4 * SAMPLE_CYCLES - 1192))
     test.wait_ms(tail_ms)

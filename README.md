@@ -135,7 +135,7 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, in runs of 16,017 cycles | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.7 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %), in the last `.ci/run` on a clean clone | `coverage` |
 | Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in the `make mutants` of the last `.ci/run` on a clean clone (526 s with eight jobs beside three layouts, each test built without coverage instrumentation) | `mutants` |
-| wci_env as the slang frontend reads it, against a copy whose two narrowings of signed products are zero-extending concatenations, both builds | equal | proved equal in both builds by `equiv-env` (15.8 s large, 21.5 s small, beside three layouts). Run by hand against a copy that sign-extends both narrowings, the same script finds 20 unproven bits, among them bit 39 of `power` and bits 50 to 55 of `lower_share` | `formal` (`equiv-env`) |
+| wci_env as the slang frontend reads it, against a copy whose two narrowings of signed products are zero-extending concatenations, both builds | equal | proved equal in both builds by `equiv-env` (15.8 s large, 21.5 s small, beside three layouts). A copy of the script that sign-extends both narrowings instead, run by hand on the small build, left 20 unproven bits, among them bit 39 of `power` and bits 50 to 55 of `lower_share` | `formal` (`equiv-env`) |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) and on the large build (wci_aco_fade: fade gain, fill before fade-in, receiver enable, load and clear) | proved | 7 of 7 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
@@ -163,8 +163,8 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | The acoustic delay is measured against a model run with the onset word set to zero, not from the pins alone | The first bit that flips on `rcv_data_o` comes up to 20 ticks after the first tick that the onset affects, so the pins alone cannot time it exactly |
 | stim-backlog counts its case by catch-up periods, no longer by pulses skipped ahead of the first record | The catch-up of every channel at every step leaves nothing to skip ahead of a frame's first record, so the old count is 0 by construction. The test now requires a step that places a pulse after at least 13 catch-up periods (828 ticks of pulse and gap against a period of 63 ticks). Its checks of late and lost records are unchanged |
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
-| Of the three events at which wci_stim forgets a dropped id, the next take is never reached | A take needs a ready frame with the id of its slot, which began in wci_stim after the boundary of that slot and so after the last drop, and its beginning has already forgotten the dropped id. dr2-drop reaches the discard, stim-drop-late and stim-drop-reuse a frame with another id, and stim-drop-reuse takes the frame that has the dropped id again 256 frames later (Top-level verification, section Limits) |
-| stim-drop-late and stim-drop-reuse reach their case through a hold of the wci_fft clock timed to 7 cycles | The delayed frame must begin in wci_stim in the 15 cycles between its last channel record and its first map record. A shift of the pipeline timing makes both tests fail as not reached, never pass unchecked |
+| Of the three events at which wci_stim forgets a dropped id, the next take is never reached, and the other two cannot be told apart at the top level | A take needs a ready frame with the id of its slot, which began in wci_stim after the boundary of that slot and so after the last drop, and its beginning has already forgotten the dropped id. dr2-drop reaches the discard, and stim-drop-late and stim-drop-reuse a frame begun under another id. A design that missed one of these events would still forget the id at the next frame it begins or takes, long before the id comes back, so the tests show only that the id is forgotten by the time stim-drop-reuse takes the frame that has it again 256 frames later (Top-level verification, section Limits) |
+| stim-drop-late and stim-drop-reuse reach their case through a hold of the wci_fft clock timed to 7 cycles | The next boundary must fall in the 15 cycles between the last channel record and the first map record of the delayed frame. A shift of the pipeline timing makes both tests fail as not reached, never pass unchecked |
 | The one wait state of region 0x6 in the small build is checked only in test-top-aco-small | It is the only small-build test that accesses the region |
 | The wci_link unit test places the change of an impedance word only to within one cycle | The specification gives the ack cycle of a table read but not the cycle whose word it returns. The fault bits, the compliance flags and both events are checked to the cycle. The top-level tests compare the telemetry results within 64 cycles |
 | The wci_bil unit test times a decision output only when its value changes, and the holdover, the loss of lock and the fine requests only to the next tick | A repeated peer record or an unchanged phase error leaves nothing to time, and the specification gives no cycle for the changes made at a slot |
