@@ -144,9 +144,9 @@ every unit and top-level test.
 Results
 =======
 
-The figures below come from ``make coverage`` in the ``.ci/run`` of a clean clone at e5374c9, after its
-``make test``, in which all 100 tests passed (14 unit tests, 57 top-level tests, 6 gates-open
-comparisons, 20 two-processor tests and three model tests, which leave no data file). The merge read 179
+The figures below come from ``make coverage`` in the ``.ci/run`` of a clean clone at 8635a59, after its
+``make test``, in which all 104 tests passed (14 unit tests, 61 top-level tests, 6 gates-open
+comparisons, 20 two-processor tests and three model tests, which leave no data file). The merge read 183
 data files.
 
 .. list-table::
