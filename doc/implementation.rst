@@ -543,13 +543,8 @@ pnr-report``, and every layout uses ``syn/make_tracks.tcl``. The layouts below r
 ``NUM_CORES`` of 2 or 3 each, in one copy of the repository checked out at 80503f1, where each unit times
 its ``rst_ni`` like its other inputs (Constraints). The ``rtl/`` folder, ``syn/config.mk``,
 ``syn/constraint.sdc`` and the scripts that the flow sources are the same there as in the current tree.
-``make pnr-report`` was run on every finished layout with the ``syn/pnr_report.tcl`` of the current tree.
-
-The layouts of ``wci_ctl``, ``wci_env``, ``wci_feat``, ``wci_tree`` and ``wci_aco`` of the large build and
-``wci_ctl``, ``wci_stim``, ``wci_map`` and ``wci_tree`` of the small build have not been made again since
-the reset of a unit is timed. Their rows give the figures of their last layouts on the current RTL of the
-unit, which passed the report of that time with the reset as a false path. These layouts have no recovery or
-removal check and do not meet the sign-off criterion.
+``make pnr-report`` was run on every finished layout with ``syn/pnr_report.tcl`` and
+``syn/timing_checks.tcl`` as at 77d01cb, which differ from the current tree only in comments.
 
 ``make synth SYN_TOP=wci_fft SYN_BUILD=small`` and ``make synth SYN_TOP=wci_bil SYN_BUILD=small`` at 80503f1
 write the same ``1_2_yosys.v`` and ``1_synth.sdc``, byte for byte, as the synthesis step of the
@@ -602,13 +597,13 @@ Large build
      - +0.259 / +0.194
      - pass
    * - ``wci_ctl``
-     - 14,319
+     - 14,244
      - 705,130
-     - +2.846 / +5.208
-     - +0.329 / +0.183
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +2.512 / +5.201
+     - +0.296 / +0.145
+     - +5.393 / +8.642
+     - +0.790 / +0.353
+     - pass
    * - ``wci_fe``
      - 12,105
      - 485,579
@@ -626,29 +621,29 @@ Large build
      - +1.109 / +0.446
      - pass
    * - ``wci_env``
-     - 24,970
+     - 24,956
      - 1,160,740
-     - +2.209 / +4.572
-     - +0.465 / +0.184
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +1.782 / +4.358
+     - +0.442 / +0.181
+     - +6.072 / +8.945
+     - +0.519 / +0.256
+     - pass
    * - ``wci_feat``
-     - 15,720
+     - 15,719
      - 636,620
-     - +2.297 / +5.243
-     - +0.470 / +0.194
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +2.594 / +5.162
+     - +0.462 / +0.188
+     - +6.918 / +9.232
+     - +0.819 / +0.396
+     - pass
    * - ``wci_tree`` (8 SRAM macros)
-     - 11,055
+     - 11,017
      - 2,384,510
-     - +0.317 / +4.963
-     - +0.368 / +0.152
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +0.495 / +4.141
+     - +0.372 / +0.154
+     - +6.848 / +9.242
+     - +1.140 / +0.505
+     - pass
    * - ``wci_map``
      - 21,075
      - 1,303,460
@@ -674,13 +669,13 @@ Large build
      - +0.824 / +0.430
      - pass
    * - ``wci_aco`` (one SRAM macro)
-     - 16,459
+     - 16,519
      - 783,597
-     - +3.162 / +4.853
-     - +0.468 / +0.193
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +3.111 / +4.911
+     - +0.465 / +0.194
+     - +6.289 / +8.999
+     - +1.255 / +0.580
+     - pass
 
 Small build
 ~~~~~~~~~~~
@@ -745,13 +740,13 @@ Small build
      - +0.900 / +0.409
      - pass
    * - ``wci_ctl``
-     - 13,999
+     - 13,950
      - 699,256
-     - +1.315 / +5.168
-     - +0.228 / +0.161
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +1.983 / +5.126
+     - +0.230 / +0.170
+     - +6.200 / +8.974
+     - +1.156 / +0.499
+     - pass
    * - ``wci_feat``
      - 12,665
      - 518,054
@@ -769,29 +764,29 @@ Small build
      - +1.386 / +0.595
      - pass
    * - ``wci_stim``
-     - 19,773
+     - 19,805
      - 880,473
-     - +2.256 / +4.504
-     - +0.452 / +0.192
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +2.134 / +4.566
+     - +0.466 / +0.192
+     - +6.156 / +8.948
+     - +0.936 / +0.435
+     - pass
    * - ``wci_map``
-     - 13,868
+     - 13,898
      - 824,337
-     - +3.566 / +5.033
-     - +0.402 / +0.192
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +3.502 / +5.061
+     - +0.400 / +0.194
+     - +6.808 / +9.204
+     - +0.589 / +0.289
+     - pass
    * - ``wci_tree`` (images in flops)
-     - 54,332
+     - 54,324
      - 2,877,670
-     - +1.397 / +5.013
-     - +0.478 / +0.196
-     - not timed
-     - not timed
-     - not made again, passed before the reset of a unit was timed
+     - +1.788 / +4.931
+     - +0.375 / +0.159
+     - +7.300 / +9.392
+     - +1.095 / +0.517
+     - pass
    * - ``wci_bil``
      - 5,110
      - 204,263
@@ -803,9 +798,9 @@ Small build
 
 In every layout under the current constraints all nets are routed, the router reports no DRC violation,
 every endpoint is constrained, and the total negative slack is 0 at both corners for setup, hold, recovery
-and removal. The least figures are +0.945 ns of setup slack (large-build ``wci_fe``, slow corner), +0.138 ns
-of hold slack (large-build ``wci_bil``, fast corner), +4.281 ns of recovery slack (small-build ``wci_env``,
-slow corner) and +0.194 ns of removal slack (large-build ``wci_arb``, fast corner).
+and removal. The least figures are +0.495 ns of setup slack (large-build ``wci_tree``, slow corner), +0.138
+ns of hold slack (large-build ``wci_bil``, fast corner), +4.281 ns of recovery slack (small-build
+``wci_env``, slow corner) and +0.194 ns of removal slack (large-build ``wci_arb``, fast corner).
 
 Each layout converged within one run of the flow. The router's violation counts after each iteration
 include the further pass after an antenna repair, which starts again from a few hundred. The elapsed
@@ -838,6 +833,12 @@ times were taken beside the other layouts and the test runs of the same machine.
      - 8
      - 11
      - 2,060, 950, 754, 1, 0
+   * - ``wci_tree`` (large)
+     - 11,017
+     - 3
+     - 15
+     - 21
+     - 8,192, 3,649, 3,269, 120, 3, 3, 0, 282, 8, 7, 0
    * - ``wci_fe`` (large)
      - 12,105
      - 3
@@ -850,6 +851,24 @@ times were taken beside the other layouts and the test runs of the same machine.
      - 12
      - 19
      - 4,804, 1,909, 1,568, 58, 0
+   * - ``wci_ctl`` (large)
+     - 14,244
+     - 2
+     - 55
+     - 62
+     - 16,559, 6,126, 5,907, 263, 29, 0, 1,606, 364, 235, 22, 0
+   * - ``wci_feat`` (large)
+     - 15,719
+     - 2
+     - 27
+     - 33
+     - 6,878, 3,237, 2,970, 155, 0
+   * - ``wci_aco`` (large)
+     - 16,519
+     - 2
+     - 39
+     - 48
+     - 10,312, 4,717, 4,466, 394, 103, 20, 0, 0
    * - ``wci_pdm`` (large)
      - 17,500
      - 2
@@ -868,6 +887,12 @@ times were taken beside the other layouts and the test runs of the same machine.
      - 73
      - 84
      - 18,403, 6,013, 5,457, 288, 25, 0, 509, 45, 32, 0, 71, 23, 30, 0
+   * - ``wci_env`` (large)
+     - 24,956
+     - 2
+     - 40
+     - 51
+     - 10,593, 3,884, 3,402, 123, 0, 37, 5, 3, 0
    * - ``wci_stim`` (large)
      - 26,771
      - 2
@@ -910,15 +935,45 @@ times were taken beside the other layouts and the test runs of the same machine.
      - 13
      - 18
      - 4,767, 2,307, 2,226, 56, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 0
+   * - ``wci_map`` (small)
+     - 13,898
+     - 2
+     - 39
+     - 45
+     - 9,370, 2,846, 2,473, 74, 3, 3, 0, 176, 7, 4, 0, 11, 1, 0
+   * - ``wci_ctl`` (small)
+     - 13,950
+     - 2
+     - 64
+     - 70
+     - 16,553, 6,467, 6,065, 310, 14, 4, 4, 0, 1,331, 327, 230, 2, 0, 131, 50, 48, 0, 19, 2, 1, 0
+   * - ``wci_stim`` (small)
+     - 19,805
+     - 2
+     - 65
+     - 72
+     - 13,718, 7,661, 7,500, 311, 4, 2, 2, 0, 533, 103, 109, 0, 57, 6, 5, 0
    * - ``wci_env`` (small)
      - 24,556
      - 3
      - 30
      - 39
      - 10,099, 3,794, 3,313, 57, 2, 0, 164, 22, 20, 0
+   * - ``wci_tree`` (small)
+     - 54,324
+     - 3
+     - 159
+     - 174
+     - 43,909, 16,473, 14,849, 793, 44, 15, 9, 9, 0, 2,320, 309, 268, 15, 0, 111, 5, 1, 0, 9, 1, 0
 
-The layouts of ``wci_map`` and ``wci_stim`` of the large build were stopped for 22 minutes during detailed
-routing while the test suite ran, and their times above leave that pause out.
+The layouts of ``wci_map`` and ``wci_stim`` of the large build and ``wci_tree`` of the small build were
+stopped for 22 minutes during detailed routing while the test suite ran, and their times above leave that
+pause out.
+
+The layouts of ``wci_feat`` of the large build and ``wci_map`` and ``wci_stim`` of the small build were
+stopped in detailed routing and continued from their finished global route with ``make pnr-<build>-<unit>``.
+Their detailed routing above is the second run, and their whole flow leaves out the partial route that was
+lost.
 
 Routing tracks
 ~~~~~~~~~~~~~~

@@ -100,11 +100,11 @@ cells up to which a block is laid out whole, so it is laid out unit by unit from
 
 Release 1.0 with bilateral synchronization and the hybrid acoustic output, the first two features after
 it. Every feature above is in the RTL, the small build with the sizes and options of its list item, every
-test passes. 16 of the 25 unit layouts have been made again since each unit times its synchronized reset, and pass. The other 9 passed before that and have not been made again. The latency and activity targets are measured on a single processor
+test passes. All 25 unit layouts pass with the synchronized reset of each unit timed. The latency and activity targets are measured on a single processor
 and on a locked follower. The specification bounds the record timing of wci_stim over its legal
 settings, and the top-level tests measure the worst cases against those bounds.
 
-The known issues below are limits of the tests, of the measurements and of the sign-off runs, and the layouts not yet made again.
+The known issues below are limits of the tests, of the measurements and of the sign-off runs.
 None of them is a missing feature or a hang, and no test has shown a loss or corruption of data.
 
 ## Measured results
@@ -130,7 +130,7 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | Worst setup slack at the slow corner, before placement | 0 ns or more at 64 MHz | +3.58 ns large, +3.85 ns small | `synth` |
 | Cells, flops and area, large build | | 184,112 cells, 28,590 flops (1,916 in wci_aco), 667 clock gates, 3.95 mm2 with the 11 SRAM macros | `synth` |
 | Cells and flops, small build | | 167,783 cells, 34,079 flops (tree images in flops), 1,062 clock gates, 2 SRAM macros | `synth SYN_BUILD=small` |
-| Layout, every net routed, no router DRC violation, every endpoint constrained, no negative setup, hold, recovery or removal slack at either corner | every unit of both builds | 16 of the 25 unit layouts were made again with the synchronized reset timed in each unit, and pass: wci_pdm, wci_fe, wci_fft, wci_arb, wci_sel, wci_map, wci_stim, wci_link and wci_bil of the large build and wci_pdm, wci_fe, wci_env, wci_feat, wci_arb, wci_sel and wci_link of the small build, with the least setup slack +0.945 ns (large wci_fe, slow corner), hold +0.138 ns (large wci_bil, fast corner), recovery +4.281 ns (small wci_env, slow corner) and removal +0.194 ns (large wci_arb, fast corner). The small build takes wci_fft and wci_bil from the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds. The other 9, wci_ctl, wci_env, wci_feat, wci_tree and wci_aco of the large build and wci_ctl, wci_tree, wci_map and wci_stim of the small build, passed before the reset of a unit was timed and have not been made again (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
+| Layout, every net routed, no router DRC violation, every endpoint constrained, no negative setup, hold, recovery or removal slack at either corner | every unit of both builds | All 25 unit layouts, the 14 units of the large build and the 11 of the small build, were made with the synchronized reset timed in each unit, and pass, with the least setup slack +0.495 ns (large wci_tree, slow corner), hold +0.138 ns (large wci_bil, fast corner), recovery +4.281 ns (small wci_env, slow corner) and removal +0.194 ns (large wci_arb, fast corner). The small build takes wci_fft and wci_bil from the large build, whose netlists `synth SYN_TOP=wci_fft` and `synth SYN_TOP=wci_bil` write byte for byte in both builds (Washoe-CI implementation, section Layout) | `pnr-large-<unit>`, `pnr-small-<unit>` (`pnr-unit`, `pnr-report`) |
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the current RTL: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, in runs of 16,017 cycles | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.7 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %), in the last `.ci/run` on a clean clone | `coverage` |
@@ -182,7 +182,6 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | Coverage counts both builds together | A line reached only in the large build counts as covered for the small build too (Code coverage, section Not measured) |
 | The first two mutant draws were run before they were committed | The first runs began 86 s before the table of the first draw was committed, and the rows of the second draw were run before their commit. Neither table was changed between its writing and its commit |
 | The two wci_map mutant rows were drawn after a trial draw on an earlier version of the unit | The trial draw, neither committed nor run, fell on two lines that fed only assertions. Those lines were moved beside their assertions before the committed draw (Mutation testing, section Rows and results) |
-| 9 unit layouts have not been made again since each unit times its synchronized reset (Washoe-CI implementation, section Layout) | The largest layouts take two to three hours on this machine, three at a time, and these 9 did not fit in the time given to the change. They passed the sign-off report of their time, which had the reset of a unit as a false path, so their recovery and removal checks and the paths from their `rst_ni` are not timed. The 16 layouts that were made again all pass |
 | Recovery and removal checks are timed only in the unit layouts, against the input delay of a unit's `rst_ni` | The block is laid out unit by unit, so the route of the synchronized reset from `wci_reset_sync` to the units is never placed. Each unit layout gives it at most 4.7 ns (30 % of the period) and at least 0.2 ns, like every other unit input. `make synth` times the data paths from the synchronizer flop with the reset nets buffered only in memory, and no recovery or removal check before placement |
 | Paths between units are timed for setup only, on the unplaced netlist of the whole block | The block is laid out unit by unit, and wires have no parasitics before placement, so their slack is optimistic by the wire delay. Hold is timed in each unit's layout against the minimum delays of its ports |
 | The three 300 ms lock runs and the whole sweep are outside `make test` | Each lock run takes about 16 minutes and the sweep about 10 minutes on three processes. The suite runs lock-hop4 and lock-hop32-10ppm, which need a coarse step and a fine acquisition, and four cases of the sweep (`test-bil-sweep`). `make bil-full` runs the worst cases, and lock-full-hop32 locked in 254 ms against 300 ms |
