@@ -1863,6 +1863,15 @@ def parse_trace_port(path, name):
     return changes
 
 
+def lockout_trace(checker, results):
+    """Changes of status_lockout_o as (cycle driven, level), or None without a port trace."""
+    path = os.path.join(checker.folder, "trace.txt")
+    if not results.expect("testbench", os.path.exists(path), "no port trace"):
+        return None
+    # the trace shows at edge t the level driven in cycle t - 1
+    return [(edge - 1, value) for edge, value in parse_trace_port(path, "lockout")]
+
+
 def check_clear_ramp(checker, results):
     marks = marks_of(checker)
     clear = marks["clear"]
@@ -1888,13 +1897,11 @@ def check_clear_ramp(checker, results):
         results.expect("stim", later[0]["ceiling"] == 255 and any(r[5] > ceiling for r in later[0]["records"]),
                        "the frame after the clear has no code above the old ceiling of %d" % ceiling)
 
-    # the trace shows at edge t the level driven in cycle t - 1
-    path = os.path.join(checker.folder, "trace.txt")
-    if not results.expect("testbench", os.path.exists(path), "no port trace"):
+    lockout = lockout_trace(checker, results)
+    if lockout is None:
         return
-    lockout = parse_trace_port(path, "lockout")
-    before = [value for edge, value in lockout if edge <= clear]
-    falls = [edge - 1 for edge, value in lockout if edge > clear and value == 0]
+    before = [value for driven, value in lockout if driven < clear]
+    falls = [driven for driven, value in lockout if driven >= clear and value == 0]
     results.expect("stim", before and before[-1] == 1, "status_lockout_o low at the clear")
     if results.expect("stim", falls, "status_lockout_o never falls after the clear"):
         results.figure("clear in a ramp: status_lockout_o low from %d cycles after the clear write" % (
@@ -1942,15 +1949,6 @@ def check_clear_take(checker, results):
                                frame["slot"], ceiling))
             results.expect("stim", following["ceiling"] == 255 and any(code > ceiling for code in codes[2]),
                            "the frame after the clear has no code above the old ceiling of %d" % ceiling)
-
-
-def lockout_trace(checker, results):
-    """Changes of status_lockout_o as (cycle driven, level), or None without a port trace."""
-    path = os.path.join(checker.folder, "trace.txt")
-    if not results.expect("testbench", os.path.exists(path), "no port trace"):
-        return None
-    # the trace shows at edge t the level driven in cycle t - 1
-    return [(edge - 1, value) for edge, value in parse_trace_port(path, "lockout")]
 
 
 def level_at(changes, cycle):
@@ -2031,6 +2029,18 @@ def dropped_slot(checker):
     return drops[0], slots[drops[0]]
 
 
+def dropped_forgets(checker, results):
+    """Slot and id of the one drop with the events that forgot the id after it, or None."""
+    drop = dropped_slot(checker)
+    if not results.expect("frames", drop is not None, "no single drop at a slot with a frame"):
+        return None
+    slot, dropped = drop
+    kinds = [(cycle, kind) for cycle, kind, held in checker.forgets if held == dropped and cycle > slot]
+    results.figure("dropped id %d at the slot at %d, forgotten by %s" % (
+        dropped, slot, ", ".join("%s at slot + %d" % (kind, cycle - slot) for cycle, kind in kinds) or "nothing"))
+    return slot, dropped, kinds
+
+
 def check_ready(checker, results):
     """Every rise of frame_o.ready, with its id, where the model has one."""
     seen = [(c, int(fields[0])) for c, tag, fields in checker.events if tag == "READY"]
@@ -2042,13 +2052,10 @@ def check_ready(checker, results):
 
 def check_discard(checker, results):
     """The frame dropped at its slot completes under its own id and is discarded."""
-    drop = dropped_slot(checker)
-    if not results.expect("frames", drop is not None, "no single drop at a slot with a frame"):
+    drop = dropped_forgets(checker, results)
+    if drop is None:
         return
-    slot, dropped = drop
-    kinds = [(cycle, kind) for cycle, kind, held in checker.forgets if held == dropped and cycle > slot]
-    results.figure("dropped id %d at the slot at %d, forgotten by %s" % (
-        dropped, slot, ", ".join("%s at slot + %d" % (kind, cycle - slot) for cycle, kind in kinds) or "nothing"))
+    slot, dropped, kinds = drop
     results.expect("stim", kinds and kinds[0][1] == "discard",
                    "the dropped frame was not discarded under its own id, so the case was not reached (%s)" % kinds)
 
@@ -2056,13 +2063,10 @@ def check_discard(checker, results):
 def check_late_begin(checker, results):
     """A frame dropped at its slot and begun in wci_stim after the next boundary, so under another id, which
     forgets the dropped id. The frame must become ready and the next slot must take the next frame."""
-    drop = dropped_slot(checker)
-    if not results.expect("frames", drop is not None, "no single drop at a slot with a frame"):
+    drop = dropped_forgets(checker, results)
+    if drop is None:
         return
-    slot, dropped = drop
-    kinds = [(cycle, kind) for cycle, kind, held in checker.forgets if held == dropped and cycle > slot]
-    results.figure("dropped id %d at the slot at %d, forgotten by %s" % (
-        dropped, slot, ", ".join("%s at slot + %d" % (kind, cycle - slot) for cycle, kind in kinds) or "nothing"))
+    slot, dropped, kinds = drop
     results.expect("stim", kinds and kinds[0][1] == "other_id",
                    "the dropped frame did not begin under another id, so the case was not reached (%s)" % kinds)
     begin = kinds[0][0] if kinds and kinds[0][1] == "other_id" else None
@@ -2554,11 +2558,7 @@ def check_reset_holdoff(checker, results):
 
 def check_reset_corner(checker, results):
     lows, releases = reset_edges(checker)
-    pulses = []
-    for start, frame in sorted(checker.frames.items()):
-        # the epoch is one window after the first bit of the frame
-        epoch = start + 32 * 125 * frame["hop"]
-        pulses += [(start, epoch + 32 * record[4]) for record in frame["records"]]
+    pulses = link_pulses(checker)
     cases = []
     for low in lows:
         release = min((c for c in releases if c > low), default=None)
@@ -2568,12 +2568,12 @@ def check_reset_corner(checker, results):
         results.expect("resets", first is not None and first[0] == release + 2 and not first[5],
                        "first transfer after the release at %d: %s, expected a register access completing at %d" % (
                            release, first, release + 2))
-        due = [p for sent, p in pulses if sent < low < p]
+        due = [pulse for sent, _, pulse, _ in pulses if sent < low < pulse]
         results.expect("resets", due, "reset at %d falls while no received pulse is due" % low)
         cases.append((low, len(due)))
     results.figure("reset during stimulation: resets at %s with pulses still due at the implant, each followed by a "
                    "transfer decoded in the first cycle after the release" % cases)
-    gaps = [(low, round((start - end) / 32, 2)) for low, end, start in reset_gaps(link_pulses(checker), lows, releases)]
+    gaps = [(low, round((start - end) / 32, 2)) for low, end, start in reset_gaps(pulses, lows, releases)]
     results.figure("first pulse after each reset, in ticks after the end of the last pulse before it: %s" % gaps)
 
 
