@@ -100,10 +100,13 @@ class Test:
     def field(self, block, field, value):
         self.shadow[block] = self.blocks[block].set(self.shadow[block], field, value)
 
-    def flush(self, block):
+    def write_word(self, block, k):
         reg = self.blocks[block]
-        for k in range(reg.words):
-            self.write(reg.address(k), reg.word(self.shadow[block], k))
+        self.write(reg.address(k), reg.word(self.shadow[block], k))
+
+    def flush(self, block):
+        for k in range(self.blocks[block].words):
+            self.write_word(block, k)
 
     def commit(self):
         self.write(regs.ADDR["CTRL"], regs.CTRL_COMMIT)
@@ -388,13 +391,15 @@ def t_reset(test):
     test.setup["checks"] += ["chain", "resets"]
 
 
-def single_channel_setup(test, hop, period):
-    # channel 0 alone on electrode 0, with the longest pulse, and a pulse in every frame it is selected in
-    standard_setup(test, hop=hop, width=255, gap=63)
+def single_channel_setup(test, period, ramp_frames=None, **setup):
+    # channel 0 alone on electrode 0
+    standard_setup(test, **setup)
     electrodes = (1 << test.build.electrode_count) - 1
     test.field("map", "base_level", 0)
     test.field("map", "electrode_mask", electrodes & ~1)
     test.field("stim", "period", period_words(period))
+    if ramp_frames is not None:
+        test.field("stim", "ramp_frames", ramp_frames)
     for block in ("map", "stim"):
         test.flush(block)
     test.commit()
@@ -404,7 +409,7 @@ def t_reset_holdoff(test):
     # a period of 3,999.5 ticks gives the frame before the reset one pulse at offset 3,999. hop 31 after
     # it puts an epoch at 8,716 ticks, the first that the hold-off lets through.
     ctl = test.blocks["ctl"]
-    single_channel_setup(test, 32, 63992)
+    single_channel_setup(test, 63992, hop=32, width=255, gap=63)
     test.audio(speech_mix(test, 0.011, 0.4))
     test.cmd("wait_tick boundary 3")
     test.cmd("wait_link 1")
@@ -412,7 +417,7 @@ def t_reset_holdoff(test):
     test.mark("reset_after_frame")
     test.cmd("reset 1 2 %04x %08x" % (ctl.address(0), ctl.word(ctl.set(ctl.reset, "hop", 31), 0)))
     test.shadow = {name: block.reset for name, block in test.blocks.items()}
-    single_channel_setup(test, 31, 63992)
+    single_channel_setup(test, 63992, hop=31, width=255, gap=63)
     test.cmd("wait_tick slot 3")
     test.cmd("wait 3000")
     test.setup["checks"] += ["records", "no_violation", "resets", "reset_holdoff"]
@@ -653,22 +658,10 @@ def t_stim_clear_take(test):
 SAMPLE_CYCLES = 4000
 
 
-def write_stim_word(test, word):
-    block = test.blocks["stim"]
-    test.write(block.address(word), block.word(test.shadow["stim"], word))
-
-
 def t_stim_clear_order(test):
-    # channel 0 alone, one record per frame
+    # one record per frame
     window_ticks = 125 * 8
-    standard_setup(test, hop=8, all_channel=True)
-    test.field("map", "base_level", 0)
-    test.field("map", "electrode_mask", ((1 << test.build.electrode_count) - 1) & ~1)
-    test.field("stim", "period", period_words(16 * window_ticks))
-    test.field("stim", "ramp_frames", 2)
-    for block in ("map", "stim"):
-        test.flush(block)
-    test.commit()
+    single_channel_setup(test, 16 * window_ticks, ramp_frames=2, hop=8, all_channel=True)
     test.audio(concat(silence(0.002), speech_mix(test, 0.03, 0.4)))
     test.wait_ms(8)
 
@@ -681,12 +674,12 @@ def t_stim_clear_order(test):
         test.cmd("wait_tick boundary 1")
         test.mark(name)
         test.field("stim", "width", 1)
-        write_stim_word(test, 0)
+        test.write_word("stim", 0)
         test.commit()
         test.cmd("wait_tick boundary 1")
         test.cmd("wait 100")
         test.field("stim", "width", 24)
-        write_stim_word(test, 0)
+        test.write_word("stim", 0)
         test.commit()
         test.cmd("wait_link 1")
         test.cmd("wait %d" % wait)
@@ -847,9 +840,8 @@ def t_dr5(test):
     test.wait_ms(36)
     test.mark("reset")
     ctl = test.blocks["ctl"]
-    stim = test.blocks["stim"]
     test.cmd("reset 2 2 %04x %08x" % (ctl.address(0), ctl.set(ctl.reset, "hop", 4)))
-    test.write(stim.address(0), stim.word(test.shadow["stim"], 0))
+    test.write_word("stim", 0)
     test.commit()
     test.shadow = {name: block.reset for name, block in test.blocks.items()}
     standard_setup(test, hop=4, width=60)
