@@ -614,8 +614,8 @@ owns the region. The table layouts are given in the units' sections.
      - wci_link
      - ``paddr[11:2]``
    * - 0x6
-     - wci_aco (large build; in the small build every access ends with ``pslverr_o`` after one wait
-       state)
+     - wci_aco (large build; in the small build every access that reaches the bus ends with
+       ``pslverr_o`` after one wait state)
      - ``paddr[11:2]``
    * - 0x8 to 0xB
      - wci_tree
@@ -630,7 +630,7 @@ The request is withdrawn in the cycle after the ack, and the transfer completes 
 that same cycle. ``pslverr_o`` is the unit's ``error``, and a read without error returns the unit's
 ``rdata``. An ack in the k-th cycle of the request gives k wait states. At most one request is pending at
 a time, and the unit's clock is enabled while it is valid. A table write with a partial strobe, or an
-access to a region that the table does not list, never reaches the bus.
+access to a region that the table does not list, never reaches the bus and so has no wait state.
 
 Interrupts
 ----------

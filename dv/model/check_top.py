@@ -2855,13 +2855,14 @@ def attribute_host_errors(checker, results):
         results.fail("host", "%d unexpected PSLVERR on %s to region 0x%s, answered by %s" % (count, "writes" if kind == "w" else "reads", region, owner))
 
 
-# wait states of an access to region 0x6 in the small build, which has no owner for it
+# wait states of an access to region 0x6 that reaches the bus in the small build, which has no owner for it
 SMALL_ACO_REGION_WAITS = 1
 
 
 def check_aco_region(checker, results):
-    """Every access to region 0x6 of the small build ends with PSLVERR after one wait state."""
-    accesses = [a for a in checker.apb if a[2] >> 12 == regs.ACO_TABLE >> 12]
+    """Every access to region 0x6 of the small build that reaches the bus ends with PSLVERR after one
+    wait state. A write with a partial strobe never reaches the bus and is left out."""
+    accesses = [a for a in checker.apb if a[2] >> 12 == regs.ACO_TABLE >> 12 and (a[1] == "r" or a[4] == 0xF)]
     if not results.expect("testbench", checker.build_name == "small" and accesses,
                           "no access to region 0x6 in a small build to check"):
         return

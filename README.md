@@ -165,7 +165,7 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | stim-kept-interval-small reaches its case only in the first frame after its change of interphase gap and period | It must reach three quarters of the 170-cycle bound (128 cycles). The reference model gives 131 cycles for that frame, which holds 29 records whatever the number of frames at the first period before it, and at most 126 for the later frames of 28 records. The request and the commit are written about 64,000 cycles from either edge of their windows, and a shift of the frame timing past that makes the test fail, never pass unchecked |
 | Of the three events at which wci_stim forgets a dropped id, the next take is never reached, and the other two cannot be told apart at the top level | A take needs a ready frame with the id of its slot, which began in wci_stim after the boundary of that slot and so after the last drop, and its beginning has already forgotten the dropped id. dr2-drop reaches the discard, and stim-drop-late and stim-drop-reuse a frame begun under another id. A design that missed one of these events would still forget the id at the next frame it begins or takes, long before the id comes back, so the tests show only that the id is forgotten by the time stim-drop-reuse takes the frame that has it again 256 frames later (Top-level verification, section Limits) |
 | stim-drop-late and stim-drop-reuse reach their case through a hold of the wci_fft clock timed to 7 cycles | The next boundary must fall in the 15 cycles between the last channel record and the first map record of the delayed frame. A shift of the pipeline timing makes both tests fail as not reached, never pass unchecked |
-| The one wait state of region 0x6 in the small build is checked only in test-top-aco-small | It is the only small-build test that accesses the region |
+| The one wait state of a region 0x6 access that reaches the bus in the small build is checked only in test-top-aco-small | It is the only small-build test that accesses the region |
 | The wci_link unit test places the change of an impedance word only to within one cycle | The specification gives the ack cycle of a table read but not the cycle whose word it returns. The fault bits, the compliance flags and both events are checked to the cycle. The top-level tests compare the telemetry results within 64 cycles |
 | The wci_bil unit test times a decision output only when its value changes, and the holdover, the loss of lock and the fine requests only to the next tick | A repeated peer record or an unchanged phase error leaves nothing to time, and the specification gives no cycle for the changes made at a slot |
 | Under the planted record-FIFO fault, stim-worst-frame passes and the implant model reports no rule break | The checker replaces every repeated record by one without a pulse, so no overlap reaches the link, and e2e-hop16 fails on the fault through the checker and the model comparison. The worst frame was not seen to pop the FIFO with two records queued (Mutation testing, section Planted fault) |
