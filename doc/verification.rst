@@ -34,8 +34,8 @@ uses modules, tasks and queues.
        the rising edge of ``tdm_bclk_o``
    * - APB4 host
      - ``wci_tb_apb.sv``
-     - Setup and access phases driven at the falling clock edge, wait states sampled before the rising
-       edge, PSLVERR and unknown read data checked on every transfer, 200,000-cycle time-out
+     - Setup and access phases driven at the falling clock edge, ready sampled 1 ns after that edge,
+       PSLVERR and unknown read data checked on every transfer, 200,000-cycle time-out
    * - Implant
      - ``wci_tb_implant.sv``
      - Decodes every forward frame and checks the rules below, holds every pulse it has received on the

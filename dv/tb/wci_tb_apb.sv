@@ -32,7 +32,7 @@ module wci_tb_apb (
     pprot_o = '0;
   end
 
-  // inputs change at the falling edge, ready and response are sampled just before the rising edge
+  // inputs change at the falling edge, ready and response are sampled 1 ns after it
   task automatic transfer(input logic write, input logic [15:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output logic error);
     int unsigned waits;
