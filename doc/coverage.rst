@@ -144,7 +144,7 @@ every unit and top-level test.
 Results
 =======
 
-The figures below come from ``make coverage`` in the ``.ci/run`` of a clean clone at 8635a59, after its
+The figures below come from ``make coverage`` in the ``.ci/run`` of a clean clone at 7659912, after its
 ``make test``, in which all 104 tests passed (14 unit tests, 61 top-level tests, 6 gates-open
 comparisons, 20 two-processor tests and three model tests, which leave no data file). The merge read 183
 data files.

@@ -111,7 +111,7 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 104 of 104 passed in the last `.ci/run` on a clean clone, at 8635a59 (14 unit tests, 61 top-level tests, 6 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
+| Self-checking unit and top-level tests, both builds, from random initial state with assertions on | every test passes | 104 of 104 passed in the last `.ci/run` on a clean clone, at 7659912 (14 unit tests, 61 top-level tests, 6 gates-open comparisons, 20 two-processor tests, the self-tests of the bil and aco models and the short sweep of the loop settings) | `test` |
 | Lint: Verilator `-Wall` and slang on both builds, every waiver in `syn/lint_waivers.vlt` with its reason, every RTL file unchanged by `verible-verilog-format` | no Verilator warning, no slang error | passed in the last recorded `.ci/run` on a clean clone | `lint` |
 | Elaboration of both builds in Yosys | no latch, combinational loop, undriven or multiply driven net | passed in the last recorded `.ci/run` on a clean clone | `elab` |
 | Latency, from the cycle in which wci_fe hands over the last sample before the frame boundary to the first bit of the frame's first record on `link_data_o`, worst frame (large, hop 16, 8 chain trees of depth 10, every compare 12 bits) | at most 4,096 cycles | 3,825 cycles with 12 of 22 channels selected, and 3,825 cycles with all 22 selected, in frames with and without a strategy crossfade. The first record bit has a fixed place in its slot, so this holds for every frame that is not dropped. The frame is ready 1,234 cycles after its boundary with 12 records, and at most 1,306 cycles with 22 records during a crossfade, against the slot at 2,400. On a locked follower, with fine corrections in the window, 3,825 cycles at +50 ppm and 3,826 cycles at -25 ppm | `test-top-latency`, `test-top-latency-all-channel`, `test-bil-latency-25ppm`, `bil-full` (`test-bil-latency`) |
@@ -134,14 +134,14 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | Synthesized netlist, top-level test with its port trace equal to the RTL run | passes | on the netlists of the current RTL: e2e-hop16 (large, traces equal over 4,745,354 cycles), aco-tone (large, with the receiver pins, 2,697,636 cycles) and e2e-small (small, 4,737,808 cycles). telemetry was last run on the netlists before the acoustic output | `gl-test`, `gl-test GL_TEST=aco-tone`, `gl-test GL_BUILD=small` |
 | Synthesized netlist from X in Icarus, every control output known after reset | known | known in both builds on the netlists of the current RTL, the receiver pins low in and after reset, in runs of 16,017 cycles | `gl-reset`, `gl-reset GL_BUILD=small` |
 | Line and branch coverage of `rtl/`, all tests merged | at least 90 % | 99.5 % of lines, 98.7 % of branches, 28 of 28 cover points, and the overload cover point of wci_aco excluded with its reason (wci_aco 99.7 % of lines and 98.4 % of branches, wci_bil 99.7 % and 93.8 %), in the last `.ci/run` on a clean clone | `coverage` |
-| Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in the `make mutants` of the last `.ci/run` on a clean clone (476 s with eight jobs beside two layouts, each test built without coverage instrumentation) | `mutants` |
+| Mutants | 58 rows, 29 of them control, at most two waived | 53 killed, 2 waived as proven equivalent (m05, m29), 3 survivors proven equivalent (m32, m33, m62) listed as known issues, in the `make mutants` of the last `.ci/run` on a clean clone (545 s with eight jobs on an otherwise idle machine, each test built without coverage instrumentation) | `mutants` |
 | wci_env as the slang frontend reads it, against a copy whose two narrowings of signed products are zero-extending concatenations, both builds | equal | proved equal in both builds by `equiv-env` (15.8 s large, 21.5 s small, beside three layouts). A copy of the script that sign-extends both narrowings instead, run by hand on the small build, left 20 unproven bits, among them bit 39 of `power` and bits 50 to 55 of `lower_share` | `formal` (`equiv-env`) |
 | Formal proofs on the small build (link frames and sequence, stim checker, arbiter dwell and tokens, timebase ticks under corrections, wci_bil requests, coarse step and role off) and on the large build (wci_aco_fade: fade gain, fill before fade-in, receiver enable, load and clear) | proved | 7 of 7 proved by k-induction | `formal` |
 | Pulse budget (32,000 pulses per second large, 16,000 small), no overlap within the minimum gap, every pulse biphasic and charge-balanced, charge limit of every electrode, on the absolute tick timeline | never broken | no violation in `formal-wci_stim` and `formal-wci_stim_checker`, which prove the small build (biphasic: phase width at least 2 ticks and interphase gap at least 1), and in the implant checks of the top-level tests of both builds. A record carries one code and one phase width for both phases, so every pulse is charge-balanced by the link format | `formal`, `test` |
 | No strategy switch before the minimum dwell expires, and none caused by a leaf whose token bucket is empty | never broken | no violation in `formal-wci_arb` or in its assertions, which are bound to wci_arb in every top-level test. corner-dwell-flip changes the request in every frame at the dwell boundary with the buckets empty | `formal`, `test` (`test-top-corner-dwell-flip`) |
 | Early exit never changes a tree path: the bit-serial result equals a full-width compare | never broken | in every top-level test every vote equals the reference model's traversal, whose bit-serial compare is checked against the full-width compare. corner-threshold-equal has frames with every compare equal in all 12 bits on both signs | `test` (`test-top-corner-threshold-equal`) |
 | Reset in mid-traffic, with an access in the first cycle after it ends | passes | reset, reset-small and dr5-reset-hop4 pass. Every reset falls while the implant holds pulses due after it, and the first write completes without error two cycles after the release | `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
-| First pulse after a reset, from the end of the last pulse before it | at least 232 ticks | 232 ticks and 5 cycles in reset-holdoff, which sends a frame of one record at offset 3,999 with the longest pulse at hop 32, releases the reset 5 cycles after that frame ends and pulses at the earliest epoch after the hold-off, 8,716 ticks after the release (Top-level verification, section Corner cases). The other reset tests leave 4,224 ticks (dr5-reset-hop4), 6,370 and 6,994 ticks (reset) and 5,882 and 7,109 ticks (reset-small). The same figures came from the last `.ci/run` on a clean clone, at 8635a59 | `test-top-reset-holdoff`, `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
+| First pulse after a reset, from the end of the last pulse before it | at least 232 ticks | 232 ticks and 5 cycles in reset-holdoff, which sends a frame of one record at offset 3,999 with the longest pulse at hop 32, releases the reset 5 cycles after that frame ends and pulses at the earliest epoch after the hold-off, 8,716 ticks after the release (Top-level verification, section Corner cases). The other reset tests leave 4,224 ticks (dr5-reset-hop4), 6,370 and 6,994 ticks (reset) and 5,882 and 7,109 ticks (reset-small). The same figures came from the last `.ci/run` on a clean clone, at 7659912 | `test-top-reset-holdoff`, `test-top-reset`, `test-top-reset-small`, `test-top-dr5-reset-hop4` |
 | One stimulation frame or one counted drop per analysis frame, sequence number 0 after reset and otherwise the previous one plus 1 modulo 256 | never broken | no violation in `formal-wci_link` and the model and implant checks of the top-level tests | `formal`, `test` |
 | Forward link bits on the 2 Mb/s grid (32 cycles a bit, or 31 or 33 for the one bit of a sample with a fine correction), `link_data_o` low while not active | never broken | no violation in the implant checks of the top-level tests and of both sides of the two-processor tests | `test` |
 | Follower lock, worst initial phase, crystals 100 ppm apart against the correction, hop 4 and hop 32 | within 300 ms of the first valid message | 211 ms at hop 4 and 254 ms at hop 32 on the RTL, and 134 ms at hop 32 with one leader message lost in the middle of the slew (slew-loss-hop32). Over the 288 cases of the sweep at most 211.25 ms at hop 4, 216.5 ms at hop 8, 250 ms at hop 16 and 254 ms at hop 32 | `bil-full`, `bil-sweep` |
@@ -149,7 +149,7 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 | Every sample has 80 PDM, 32 TDM bit and 125 link ticks under any correction, and the slot interval is hop x 125 + 125 k ticks | never broken | proved by `formal-wci_ctl_timebase`, and checked on both sides of every two-processor test | `formal`, `test` |
 | Every follower correction and event against the bit-exact model of wci_bil | equal | equal in every wci_bil unit scenario and on both sides of every two-processor test | `test-bil`, `test` (`test-bil-*`) |
 | Frames of both processors under corrections and coarse steps against the top-level reference model (records, decisions, sequence, hop and telemetry fields) | equal | equal on both sides of every two-processor test | `test` (`test-bil-*`) |
-| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | missed: 2,832 s (47 minutes) at cd312f9, all steps passed, on the 8-core machine with one or two solver processes of other work beside it for most of the run, the best figure. `make test` took about 35 minutes of it, `make mutants` 10.5 minutes and lint, elab, coverage and formal together about 1.5 minutes. The last run, at 8635a59, passed in 5,382 s beside layouts of 2 threads each, three of them for its first 45 minutes, then two, and one for its last 18 minutes. Two attempts were made: the eight two-processor cases that wait for a lock at 30 to 100 ppm moved to `make bil-full` with shorter scenes of their own in `make test`, and then nine more two-processor tests were ended soon after their last checked event and the mutant tests were built without coverage instrumentation. The runs of `make test` add up to about 10,700 s of CPU time with the four tests added since (Top-level verification, section Suite schedule), and the longest of them take 9 to 10 minutes | `.ci/run` |
+| CI time, `.ci/run` on a clean clone (`make lint elab test coverage formal mutants`) | aims at half an hour | missed: 2,832 s (47 minutes) at cd312f9, all steps passed, on the 8-core machine with one or two solver processes of other work beside it for most of the run, the best figure. `make test` took about 35 minutes of it, `make mutants` 10.5 minutes and lint, elab, coverage and formal together about 1.5 minutes. The last run, at 7659912, passed in 3,279 s (55 minutes) on an otherwise idle machine. Two attempts were made: the eight two-processor cases that wait for a lock at 30 to 100 ppm moved to `make bil-full` with shorter scenes of their own in `make test`, and then nine more two-processor tests were ended soon after their last checked event and the mutant tests were built without coverage instrumentation. The runs of `make test` add up to about 10,700 s of CPU time with the four tests added since (Top-level verification, section Suite schedule), and the longest of them take 9 to 10 minutes | `.ci/run` |
 
 ## Known issues
 
