@@ -592,7 +592,6 @@ def checker_violation(config, timeline):
     test.mark("violation")
     # records flow only while the path is awake
     test.cmd("wait_asleep 0 %d" % (40 * 64000))
-    stim = test.blocks["stim"]
     good_width = config.stim_field("width")
     good_gap = config.stim_field("gap")
     if rng.random() < 0.6:
@@ -600,13 +599,13 @@ def checker_violation(config, timeline):
     else:
         test.field("stim", "gap", 0)
     test.field("stim", "ramp_frames", log_int(rng, 0, 12))
-    test.write(stim.address(0), stim.word(test.shadow["stim"], 0))
-    test.write(stim.address(1), stim.word(test.shadow["stim"], 1))
+    test.write_word("stim", 0)
+    test.write_word("stim", 1)
     test.commit()
     timeline.wait_ms(rng.uniform(6, 12))
     test.field("stim", "width", good_width)
     test.field("stim", "gap", good_gap)
-    test.write(stim.address(0), stim.word(test.shadow["stim"], 0))
+    test.write_word("stim", 0)
     test.commit()
     timeline.to_boundary(2, SLOT_DELAY + 100)
     timeline.to_slot(STATUS_WINDOW)
