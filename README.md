@@ -155,7 +155,7 @@ None of them is a missing feature or a hang, and no test has shown a loss or cor
 
 | Issue | Reason |
 |---|---|
-| The CI run takes about 47 minutes, not half an hour | The runs of `make test` add up to about 10,700 s of CPU time and `make mutants` to about 10 minutes on the 8 cores. The slowest two-processor cases already run in `make bil-full`, and the shorter scenes in `make test` check the same rules |
+| The CI run takes 47 to 55 minutes, not half an hour | The runs of `make test` add up to about 10,700 s of CPU time and `make mutants` to about 10 minutes on the 8 cores. The slowest two-processor cases already run in `make bil-full`, and the shorter scenes in `make test` check the same rules |
 | Mutants m32, m33 and m62 survive | All three are equivalent (proved by `dv/mutants/m32.eqy`, `dv/mutants/m33.eqy` and `dv/mutants/m62.eqy`, which `make mutants` runs), and the two waivers allowed are already taken by m05 and m29 |
 | The overload rule of the acoustic modulator is never reached in simulation, and its cover point is excluded from the coverage target | The modulator input is limited to the stable range, where the unit and top-level tests reach at most 0.62 and 0.44 of the two integrator bounds and no legal input reaches them. The clear of both integrators is checked only by the assertion `overload_clears_a` and by the unit test's own modulator rule on the observed modulator input, and OVERLOAD and interrupt 11 only as staying zero |
 | Gain table entry 31 of the acoustic output is never used, and entry 30 only as the upper entry of the interpolation | The envelope of a 16-bit word stays below 2^23, so the table index is at most 29 (Washoe-CI interface specification, section Gain, ceiling and fade) |
